@@ -160,3 +160,88 @@ include dv/mutants/mutants.mk
 # Coverage
 # ----------------------------------------------------------------------------
 include dv/coverage.mk
+
+# ----------------------------------------------------------------------------
+# Synthesis, outside the per-landing checks
+# ----------------------------------------------------------------------------
+# A design is a build (small, large) or one unit of a build, named
+# <build>-<module> (large-vmd_force_pipe). Its folder $(call synth_dir,NAME)
+# holds netlist.v, the stages/ folder that guides the equivalence check, for a
+# unit also reference.v with reference.v.boxes, and the reports that
+# syn/synth_report.py checks and sums up into summary.txt. Layout reads
+# $(call synth_netlist,NAME) with the constraints SYNTH_SDC. A build keeps its
+# units as modules of their own, so the table counts cells per unit.
+SYNTH_DIR      := $(BUILD_DIR)/synth
+SYNTH_SDC      := syn/vmd.sdc
+SYNTH_THREADS  ?= 4
+SYNTH_RESET    := rst_n
+SYNTH_DEFINES  := VMD_USE_MACROS
+SYNTH_PLATFORM  = $(FLOW_HOME)/platforms/asap7
+SYNTH_MACROS   := $(sort $(basename $(notdir $(wildcard rtl/macros/*.v))))
+SYNTH_REPORT    = $(PYTHON) syn/synth_report.py
+
+synth_dir     = $(SYNTH_DIR)/$(1)
+synth_netlist = $(SYNTH_DIR)/$(1)/netlist.v
+synth_stages  = $(SYNTH_DIR)/$(1)/stages
+
+# Slow corner (SS, RVT) and barred cells as the platform sets them for layout.
+# The macros come last because the first Liberty file sets the time unit.
+platform_value = $(shell printf 'print:\n\t@echo "$$(%s)"\n' $(1) | env -u MAKEFLAGS \
+  $(MAKE) --no-print-directory -s -f $(SYNTH_PLATFORM)/config.mk -f - \
+  PLATFORM_DIR=$(SYNTH_PLATFORM) print)
+
+SYNTH_LIBS     = $(call platform_value,WC_NLDM_LIB_FILES) \
+                 $(foreach name,$(SYNTH_MACROS),$(SYNTH_PLATFORM)/lib/NLDM/$(name).lib)
+SYNTH_LEFS     = $(call platform_value,TECH_LEF) $(call platform_value,SC_LEF) \
+                 $(foreach name,$(SYNTH_MACROS),$(SYNTH_PLATFORM)/lef/$(name).lef)
+SYNTH_DONT_USE = $(call platform_value,DONT_USE_CELLS)
+
+# Units of vmd_top, the parameters of each build and those each unit takes
+SYNTH_UNITS := vmd_regs vmd_desc_engine vmd_dma vmd_list_streamer vmd_gather_sched \
+               vmd_atom_store vmd_force_pipe vmd_scatter vmd_reduce
+
+SYNTH_PARAMS_small := NUM_PIPES=4 NUM_BANKS=8 MAX_ATOMS=4096
+SYNTH_PARAMS_large := NUM_PIPES=16 NUM_BANKS=32 MAX_ATOMS=16384
+
+UNIT_PARAMS_vmd_regs          := NUM_PIPES NUM_BANKS MAX_ATOMS
+UNIT_PARAMS_vmd_desc_engine   := NUM_PIPES NUM_BANKS MAX_ATOMS
+UNIT_PARAMS_vmd_dma           :=
+UNIT_PARAMS_vmd_list_streamer := NUM_PIPES
+UNIT_PARAMS_vmd_gather_sched  := NUM_PIPES NUM_BANKS
+UNIT_PARAMS_vmd_atom_store    := NUM_PIPES NUM_BANKS
+UNIT_PARAMS_vmd_force_pipe    :=
+UNIT_PARAMS_vmd_scatter       := NUM_PIPES NUM_BANKS
+UNIT_PARAMS_vmd_reduce        := NUM_PIPES
+
+unit_build  = $(word 1,$(subst -, ,$(1)))
+unit_module = $(word 2,$(subst -, ,$(1)))
+unit_params = $(filter $(addsuffix =%,$(UNIT_PARAMS_$(call unit_module,$(1)))),$(SYNTH_PARAMS_$(call unit_build,$(1))))
+
+SYNTH_UNIT_NAMES := $(foreach build,$(BUILDS),$(addprefix $(build)-,$(SYNTH_UNITS)))
+
+.PHONY: synth $(addprefix synth-,$(BUILDS) $(SYNTH_UNIT_NAMES)) \
+        $(addprefix synth-run-,$(BUILDS) $(SYNTH_UNIT_NAMES)) $(addprefix synth-units-,$(BUILDS))
+
+# Both builds run one after the other, because the large one alone takes 9 GB
+synth:
+	status=0; \
+	$(MAKE) --no-print-directory -k -j1 $(addprefix synth-run-,$(BUILDS)) || status=1; \
+	$(SYNTH_REPORT) $(addprefix $(SYNTH_DIR)/,$(BUILDS)) || status=1; \
+	exit $$status
+
+$(addprefix synth-,$(BUILDS) $(SYNTH_UNIT_NAMES)): synth-%: synth-run-%
+	$(SYNTH_REPORT) $(call synth_dir,$*)
+
+$(addprefix synth-units-,$(BUILDS)): synth-units-%:
+	status=0; \
+	$(MAKE) --no-print-directory -k $(addprefix synth-run-$*-,$(SYNTH_UNITS)) || status=1; \
+	$(SYNTH_REPORT) $(addprefix $(SYNTH_DIR)/$*-,$(SYNTH_UNITS)) || status=1; \
+	exit $$status
+
+$(addprefix synth-run-,$(BUILDS)): synth-run-%:
+	rm -rf $(call synth_dir,$*)
+	$(call synth_run,$(TOP_$*),$(LIST_$*),,$(call synth_dir,$*),$(SYNTH_UNITS),0)
+
+$(addprefix synth-run-,$(SYNTH_UNIT_NAMES)): synth-run-%:
+	rm -rf $(call synth_dir,$*)
+	$(call synth_run,$(call unit_module,$*),$(LIST_$(call unit_build,$*)),$(call unit_params,$*),$(call synth_dir,$*),,1)

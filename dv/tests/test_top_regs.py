@@ -2,14 +2,16 @@
 # test_top_regs.py : register map, reset values and access rules
 # =============================================================================
 
+from dataclasses import dataclass, field
+
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotbext.axi.constants import AxiResp
 
 import vmd_env
 from vmd_env import VmdEnv
-from vmd_model import model
+from vmd_model import model, scenario
 
 UNMAPPED = (0x064, 0x068, 0x06C, 0x070, 0x074, 0x078, 0x07C, 0x0A8, 0x0AC, 0x100, 0x800, 0xFFC)
 RW_TESTED = ("RING_BASE_LO", "RING_BASE_HI", "IRQ_ENABLE", "BOX_X", "BOX_Y", "BOX_Z", "CUTOFF2", "FLOOR2",
@@ -167,4 +169,193 @@ async def concurrent_read_and_write(dut):
         value, resp = await task
         assert value == 0x564D4401 and resp == AxiResp.OKAY
     await env.check_reg("BOX_X")
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Meeting points
+# -----------------------------------------------------------------------------
+# With fixed memory latency and no backpressure, a W1C of the fence bit
+# started at a given offset from the doorbell lands within a few cycles of the
+# same point of the FENCE. The sweep times each clear against the irq rise on
+# the ports, so the trial that meets the set cycle is known.
+FIXED_LATENCY = 60
+TWO_FENCES    = [vmd_env.image.fence(False), vmd_env.image.fence(True)]
+SWEEP_PASSES  = 6
+SWEEP_WIDTH   = 24
+CLEAR_TRIALS  = 24
+RUNS_MASK     = 0x30
+
+
+@dataclass
+class PortEvents:
+    writes: list = field(default_factory=list)
+    rise: int = None
+    fall: int = None
+
+
+@dataclass
+class Trial:
+    offset: int
+    outcome: str
+    relative: int
+    width: int
+    rise: int
+
+
+async def watch_ports(env, events):
+    """Register write handshakes and the irq edges, one sample per cycle."""
+    dut = env.dut
+    addresses = []
+    data = []
+    level = 0
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        cycle = env.cycle
+        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+            addresses.append((int(dut.s_axil_awaddr.value), cycle))
+        if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+            data.append(cycle)
+        events.writes = [(address, max(at, wt)) for (address, at), wt in zip(addresses, data)]
+        irq = int(dut.irq.value)
+        if irq and not level and events.rise is None:
+            events.rise = cycle
+        if level and not irq and events.fall is None:
+            events.fall = cycle
+        level = irq
+
+
+async def doorbell_and_write(env, offset, name, value):
+    """A doorbell of FENCE and FENCE irq=1 and a raw register write offset cycles apart."""
+    clk = env.dut.clk
+    await RisingEdge(clk)
+    if offset < 0:
+        write = cocotb.start_soon(env.raw_write(name, value))
+        await ClockCycles(clk, -offset)
+        doorbell = cocotb.start_soon(env.submit(TWO_FENCES))
+    else:
+        doorbell = cocotb.start_soon(env.submit(TWO_FENCES))
+        if offset:
+            await ClockCycles(clk, offset)
+        write = cocotb.start_soon(env.raw_write(name, value))
+    await doorbell
+    await write
+
+
+async def wait_completed(env, timeout=4000):
+    start = env.cycle
+    while await env.reg("COMPLETED") != env.model.completed:
+        assert env.cycle - start < timeout, "FENCE did not complete"
+        await ClockCycles(env.dut.clk, 4)
+    await env.wait_idle(timeout)
+
+
+async def irq_trial(env, offset):
+    """Outcome of a fence-bit clear, and its handshake cycle less the irq rise cycle."""
+    events = PortEvents()
+    monitor = cocotb.start_soon(watch_ports(env, events))
+    start = env.cycle
+    await doorbell_and_write(env, offset, "IRQ_STATUS", model.IRQ_FENCE)
+    await wait_completed(env)
+    await ClockCycles(env.dut.clk, 4)
+    status = await env.reg("IRQ_STATUS")
+    monitor.cancel()
+    level = int(env.dut.irq.value)
+    assert level == int(bool(status & model.IRQ_FENCE)), "irq %d with IRQ_STATUS 0x%x" % (level, status)
+    await env.clear_irq(model.IRQ_FENCE)
+
+    clears = [cycle for address, cycle in events.writes if address == model.OFFSET["IRQ_STATUS"]]
+    assert len(clears) == 1, "clear handshakes %s" % clears
+    if status & model.IRQ_FENCE:
+        outcome = "kept"
+    elif events.rise is not None:
+        outcome = "pulsed"
+    else:
+        outcome = "lost"
+    relative = None if events.rise is None else clears[0] - events.rise
+    width = None if events.fall is None else events.fall - events.rise
+    return Trial(offset, outcome, relative, width, (events.rise or start) - start)
+
+
+@cocotb.test()
+async def irq_status_cleared_as_set(dut):
+    """A W1C of the fence bit in the cycle the FENCE sets it leaves the bit set."""
+    env = await vmd_env.make_env(dut, build_of_module(), backpressure=0,
+                                 read_latency=(FIXED_LATENCY, FIXED_LATENCY))
+    await env.setup_ring(size=16)
+
+    # a late clear shows when the bit is set, counted from the doorbell
+    late = await irq_trial(env, 2000)
+    assert late.outcome == "pulsed", "a clear long after the FENCE: %s" % late
+    centre = late.rise
+
+    trials = []
+    for sweep in range(SWEEP_PASSES):
+        for offset in range(centre - SWEEP_WIDTH, centre + SWEEP_WIDTH // 2):
+            trial = await irq_trial(env, offset)
+            trials.append(trial)
+            assert trial.outcome != "lost", "fence bit lost: %s" % trial
+        kept = [t.relative for t in trials if t.outcome == "kept"]
+        pulsed = [t.relative for t in trials if t.outcome == "pulsed"]
+        if kept and pulsed and max(kept) + 1 == min(pulsed):
+            break
+    assert kept and pulsed, "the sweep did not cross the set cycle: %s" % trials
+    meet = max(kept)
+    assert min(pulsed) == meet + 1, "no clear met the set cycle (kept up to %d, pulsed from %d)" % (
+        meet, min(pulsed))
+
+    # the pulse of a later clear lasts exactly its distance from the meeting cycle
+    for trial in trials:
+        if trial.outcome == "pulsed":
+            assert trial.width == trial.relative - meet, "pulse width does not match the clear: %s" % trial
+    hits = len([t for t in trials if t.relative == meet])
+    env.log.info("%d trials, %d of them cleared in the set cycle and kept the bit", len(trials), hits)
+    await env.check_registers()
+    await env.finish()
+
+
+@cocotb.test()
+async def counter_cleared_as_it_counts(dut):
+    """CNT_CTRL written while CNT_BUSY counts every cycle: the counters restart from zero."""
+    env = await vmd_env.make_env(dut, build_of_module(), backpressure=0)
+    pipes = env.cfg["pipes"]
+    box, nlist, table_set = vmd_env.water_case(512, 51)
+    nlist = vmd_env.leading_lists(nlist, 8000)
+    buffers = await env.write_inputs(box, table_set, [nlist])
+    await env.set_box(box.box_reg)
+    await env.submit(scenario.step_descriptors(buffers, box.count, box.ntypes))
+    start = env.cycle
+    while not await env.reg("CNT_ISSUE"):
+        assert env.cycle - start < 40000, "the run did not start"
+        await ClockCycles(dut.clk, 16)
+
+    # CNT_BUSY counts in every cycle of the ring, so every clear meets a count
+    done = 0
+    for trial in range(CLEAR_TRIALS):
+        if not (await env.reg("STATUS")) & RUNS_MASK:
+            break
+        start = env.cycle
+        await env.raw_write("CNT_CTRL", 1)
+        await ClockCycles(dut.clk, trial % 8)
+        first_read = env.cycle
+        busy = await env.reg("CNT_BUSY")
+        second_read = env.cycle
+        busy_again = await env.reg("CNT_BUSY")
+        run = await env.reg("CNT_RUN")
+        issue = await env.reg("CNT_ISSUE")
+        elapsed = env.cycle - start
+        if not (await env.reg("STATUS")) & RUNS_MASK:
+            break
+        assert busy <= first_read - start + 8, "CNT_BUSY %d only %d cycles after its clear" % (
+            busy, first_read - start)
+        assert busy_again - busy == second_read - first_read, "CNT_BUSY %d then %d, %d cycles apart" % (
+            busy, busy_again, second_read - first_read)
+        assert run <= elapsed and issue <= pipes * elapsed, "CNT_RUN %d CNT_ISSUE %d %d cycles after the clear" % (
+            run, issue, elapsed)
+        done += 1
+    assert done >= CLEAR_TRIALS // 2, "only %d clears fell inside the run" % done
+    await env.wait_fence(env.step_timeout(nlist.npairs, 1000, nlist.count))
+    env.check_stores()
+    await env.check_registers()
     await env.finish()

@@ -38,4 +38,8 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          continuous integration                          the list streamer tests stop at time 0 under Verilator because a
                                                          checker flag starts random, and 3 of 88 cover points are never
                                                          reached
+   K10   two ``top_errors`` cases fail on a list read    ``third_run_slverr_while_first_issues`` and
+         error of the third of four runs                 ``third_run_decerr_while_first_issues`` read the first run's
+                                                         address in ``ERR_ADDR`` (K3), and they stay in ``make test``,
+                                                         which fails until K3 is fixed
    ====  ==============================================  ================================================================

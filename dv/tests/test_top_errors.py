@@ -4,6 +4,7 @@
 
 import cocotb
 import numpy as np
+from cocotb.triggers import ClockCycles
 
 import vmd_env
 from vmd_model import image, model, scenario
@@ -11,6 +12,7 @@ from vmd_model import system as water
 
 ATOMS = 512
 HEADER = 0xC000
+LONG_PAIRS = 12000
 
 
 async def expect_error(env, descs, cause, failing):
@@ -174,3 +176,121 @@ async def axi_errors(dut):
     await env.wait_fence(env.step_timeout(short.npairs, 200))
     env.check_stores()
     await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# List read error of a later run
+# -----------------------------------------------------------------------------
+def record_error_beats(env):
+    """Log the cycle of every error beat that the memory returns."""
+    answer = env.read_response
+    cycles = []
+
+    def logged(address):
+        resp = answer(address)
+        if resp != vmd_env.RESP_OKAY:
+            cycles.append(env.cycle)
+        return resp
+
+    env.read_response = logged
+    return cycles
+
+
+async def compare_registers(env, names):
+    """Mismatches against the model, logged and returned rather than raised."""
+    wrong = []
+    for name in names:
+        value = await env.reg(name)
+        expected, mask, _ = env.model.read(model.OFFSET[name])
+        if value & mask != expected & mask:
+            wrong.append("%s reads 0x%x, expected 0x%x" % (name, value, expected))
+            env.log.error(wrong[-1])
+    return wrong
+
+
+async def poll_issue(env, timeout):
+    """CNT_ISSUE samples, each with the cycle its read started, until irq."""
+    samples = []
+    start = env.cycle
+    while not (env.dut.irq.value.is_resolvable and int(env.dut.irq.value)):
+        began = env.cycle
+        samples.append((began, await env.reg("CNT_ISSUE")))
+        assert env.cycle - start < timeout, "no error stop within %d cycles" % timeout
+        await ClockCycles(env.dut.clk, 4)
+    return samples
+
+
+async def later_run_list_error(dut, resp, seed):
+    env, box, short, table_set, buffers = await setup(dut, seed)
+    await load(env, box, buffers)
+    _, nlist, _ = vmd_env.water_case(ATOMS, seed)
+    rng = np.random.default_rng(seed)
+    lists = water.shuffle_lists(nlist, rng).lists
+    first = vmd_env.leading_lists(water.NeighborList(lists), LONG_PAIRS)
+    rest = lists[first.count:]
+    later = [water.NeighborList(rest[k * 4:(k + 1) * 4]) for k in range(3)]
+    runs = [first] + later
+    written = [scenario.write_list(env.memory, env.alloc, run) for run in runs]
+    failing = written[2][0]
+    env.inject_read_error(failing, failing + 64, resp)
+    error_cycles = record_error_beats(env)
+
+    # four runs back to back, the third with an error on its first list beat
+    await env.write_reg("CNT_CTRL", 1)
+    descs = [image.run_pairs(*entry) for entry in written]
+    descs += [image.store_forces(buffers.store), image.fence(True)]
+    placed = await env.submit(descs)
+    assert env.model.err_cause == model.CAUSE_AXI_READ
+    assert env.model.err_addr == env.ring.address(placed[2])
+    samples = await poll_issue(env, env.step_timeout(sum(r.npairs for r in runs), 400))
+    assert error_cycles, "no error beat was returned"
+    during = [value for began, value in samples if began > error_cycles[0]]
+    env.log.info("error beat at cycle %d, CNT_ISSUE %s after it, first run %d pairs", error_cycles[0],
+                 during[:1], first.npairs)
+    assert during and during[0] < first.npairs, "the first run had finished issuing before the error beat"
+
+    # the report names the third run; every mismatch is kept so that the recovery still runs
+    await env.wait_status(lambda s: s & model.STATUS_STOPPED, 20000, "stop")
+    wrong = await compare_registers(env, ("ERR_CAUSE", "ERR_ADDR_LO", "ERR_ADDR_HI", "RING_HEAD", "IRQ_STATUS",
+                                          "COMPLETED", "STATUS"))
+    issued = await env.reg("CNT_ISSUE")
+    before = first.npairs + later[0].npairs
+    if issued != before:
+        wrong.append("CNT_ISSUE %d after the stop, the two runs before the failing one hold %d" % (issued, before))
+        env.log.error(wrong[-1])
+    await env.clear_irq(model.IRQ_ERROR)
+
+    # abort, then a new ring with the same runs must be bit-exact
+    await env.abort()
+    await env.wait_irq(20000)
+    await env.wait_status(lambda s: not s & (model.STATUS_ABORT_BUSY | model.STATUS_STOPPED), 20000, "abort")
+    await env.check_registers(("ERR_CAUSE", "ERR_ADDR_LO", "ERR_ADDR_HI", "RING_HEAD", "IRQ_STATUS", "STATUS",
+                               "LOADED", "ATOM_COUNT"))
+    await env.clear_irq(model.IRQ_ABORT)
+    env.clear_errors()
+    store = env.alloc.alloc(scenario.store_size(box.count))
+    env.prepare_store(store, box.count)
+    started = await env.reg("RUNS_STARTED")
+    await env.submit([image.run_pairs(*entry) for entry in written] + [image.store_forces(store),
+                                                                       image.fence(True)])
+    await env.wait_fence(env.step_timeout(sum(r.npairs for r in runs), 400))
+    assert len(env.check_stores()) == 1
+    assert await env.reg("RUNS_STARTED") == started + len(runs), "RUNS_STARTED did not count the new runs"
+
+    # whether the failing run counts as started is left open, so RUNS_STARTED is compared as a difference
+    wrong += await compare_registers(env, ("RING_HEAD", "COMPLETED", "IRQ_STATUS", "ERR_CAUSE", "FLAGS", "LOADED",
+                                           "ATOM_COUNT", "STATUS", "ENERGY_LO", "ENERGY_HI"))
+    await env.finish()
+    assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def third_run_slverr_while_first_issues(dut):
+    """SLVERR on the list of the third of four back-to-back runs while the first still issues."""
+    await later_run_list_error(dut, vmd_env.RESP_SLVERR, 43)
+
+
+@cocotb.test()
+async def third_run_decerr_while_first_issues(dut):
+    """DECERR on the list of the third of four back-to-back runs while the first still issues."""
+    await later_run_list_error(dut, vmd_env.RESP_DECERR, 44)

@@ -53,3 +53,59 @@ synth_estimate = sed -n \
   -e 's/.*\[FLOW-040\].* is met with \([0-9.]*\) ps.*/estimated slack \1/p' \
   -e 's/.*\[FLOW-040\].* is missed by \([0-9.]*\) ps.*/estimated slack -\1/p' \
   $(1)/synth.log > $(1)/estimate_slack.rpt
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+# One unit through the stock OpenROAD-flow-scripts, with the place-and-route
+# tool in place of OpenROAD. Arguments: unit, gate netlist, constraints and
+# work folder. MAKEFLAGS is cleared to keep the project's variables out of the
+# flow.
+layout_run = MAKEFLAGS= make -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath pnr/config.mk) \
+  DESIGN_NAME=$(1) \
+  SYNTH_NETLIST_FILES=$(abspath $(2)) \
+  SDC_FILE=$(abspath $(3)) \
+  WORK_HOME=$(abspath $(4)) \
+  OPENROAD_EXE=$$(command -v laypnr) \
+  POST_FILLCELL_TCL=$(abspath tools/wiring.tcl) \
+  $(if $(PNR_CORES),NUM_CORES=$(PNR_CORES)) \
+  > $(4)/flow.log 2>&1 || { tail -n 20 $(4)/flow.log; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Equivalence
+# ----------------------------------------------------------------------------
+# A routed netlist against the reference that synthesis wrote. Arguments:
+# top, synthesis folder, netlist and work folder. The checker refuses inputs
+# in its working folder and paths through links, so they are copied one folder
+# below it. Macros are compared at their pins, and only exit 0 passes.
+comma       := ,
+EQUIV_LIBS   = $(subst ' ','$(comma) ',$(foreach lib,$(SYNTH_LIBS),'$(abspath $(lib))'))
+
+equiv_run = rm -rf $(4) && mkdir -p $(4)/in && \
+  cp $(2)/reference.v $(2)/reference.v.boxes $(3) $(4)/in/ && \
+  cp -r $(2)/stages $(4)/in/stages && \
+  printf '%s\n' \
+    "input_paths:" \
+    "  - ['in/reference.v', 'in/reference.v.boxes']" \
+    "  - ['in/$(notdir $(3))', 'in/reference.v.boxes']" \
+    "verilog_design1_top: '$(1)'" \
+    "verilog_design2_top: '$(1)'" \
+    "liberty_files: [$(EQUIV_LIBS)]" \
+    "mode: replace" \
+    "golden_x: free" \
+    "coarse_cells: true" \
+    "clock: ['clk']" \
+    "hints: ['in/stages']" \
+    "budget_wall_s: $(EQUIV_BUDGET)" \
+    "report_json: report.json" \
+    "log_file: equiv.log" > $(4)/job.yaml && \
+  cd $(4) && eqcheck --config job.yaml > equiv.out 2>&1 || \
+  { tail -n 3 equiv.out; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# The cell models run without their timing, so the netlist starts from
+# unknown values with zero delays.
+sim_gate_options = -nospecify

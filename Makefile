@@ -245,3 +245,55 @@ $(addprefix synth-run-,$(BUILDS)): synth-run-%:
 $(addprefix synth-run-,$(SYNTH_UNIT_NAMES)): synth-run-%:
 	rm -rf $(call synth_dir,$*)
 	$(call synth_run,$(call unit_module,$*),$(LIST_$(call unit_build,$*)),$(call unit_params,$*),$(call synth_dir,$*),,1)
+
+# ----------------------------------------------------------------------------
+# Sign-off: unit layouts, equivalence and gate-level simulation
+# ----------------------------------------------------------------------------
+# Every unit is synthesized alone with the block's constraints and laid out
+# from pnr/config.mk with the small build's parameters. The scatter unit keeps
+# half of its banks, which bounds the layout run and leaves every bank path
+# in place.
+PNR_DIR       := $(BUILD_DIR)/pnr
+PNR_UNITS     := vmd_reduce vmd_regs vmd_desc_engine vmd_atom_store vmd_gather_sched \
+                 vmd_list_streamer vmd_dma vmd_scatter vmd_force_pipe
+PNR_JOBS      ?= 2
+EQUIV_BUDGET  ?= 3600
+
+PNR_PARAMS_vmd_scatter := NUM_PIPES=4 NUM_BANKS=4
+PNR_SIZE_vmd_scatter   := 4 banks
+
+pnr_params = $(or $(PNR_PARAMS_$(1)),$(call unit_params,small-$(1)))
+pnr_size   = $(or $(PNR_SIZE_$(1)),small build)
+pnr_routed = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+
+.PHONY: pnr equiv $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
+
+pnr:
+	status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	$(PYTHON) pnr/check_layout.py --dir $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	$(MAKE) --no-print-directory -k equiv || status=1; \
+	exit $$status
+
+# The layout sets VMD_RESET_TIMED because the placer buffers the reset net.
+# The run time covers synthesis and layout.
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$*
+	echo "$(call pnr_size,$*)" > $(PNR_DIR)/$*/size.txt
+	start=$$(date +%s); \
+	status=0; \
+	( $(call synth_run,$*,$(LIST_small),$(call pnr_params,$*),$(PNR_DIR)/$*/synth,,1) && \
+	  VMD_RESET_TIMED=1 $(call layout_run,$*,$(PNR_DIR)/$*/synth/netlist.v,$(SYNTH_SDC),$(PNR_DIR)/$*) ) \
+	  || status=1; \
+	echo "seconds $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$*/runtime.txt; \
+	exit $$status
+
+equiv: $(addprefix equiv-,$(PNR_UNITS))
+
+$(addprefix equiv-,$(PNR_UNITS)): equiv-%:
+	start=$$(date +%s); \
+	status=0; \
+	( $(call equiv_run,$*,$(PNR_DIR)/$*/synth,$(call pnr_routed,$*),$(PNR_DIR)/$*/equiv) ) || status=1; \
+	echo "equivalence $* $$([ $$status = 0 ] && echo proved || echo failed) in $$(( $$(date +%s) - start )) s"; \
+	exit $$status

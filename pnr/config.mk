@@ -49,6 +49,7 @@ export IO_PLACER_V    = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # ----------------------------------------------------------------------------
-# Reports
+# Hooks
 # ----------------------------------------------------------------------------
+export POST_CTS_TCL          = $(dir $(DESIGN_CONFIG))hold.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corners.tcl

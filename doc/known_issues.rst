@@ -42,4 +42,7 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          error of the third of four runs                 ``third_run_decerr_while_first_issues`` read the first run's
                                                          address in ``ERR_ADDR`` (K3), and they stay in ``make test``,
                                                          which fails until K3 is fixed
+   K11   the ``top_random`` case ``ring_with_errors``    its list read error falls on the third of three back-to-back
+         fails                                           runs while the first still issues, and ``ERR_ADDR`` names the
+                                                         first (K3)
    ====  ==============================================  ================================================================

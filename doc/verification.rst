@@ -81,7 +81,9 @@ table.
    ==================  ============================================================================
    Module              Cases
    ==================  ============================================================================
-   ``top_regs``        reset values and an access in the first cycle after reset, access rules
+   ``top_regs``        reset values and an access in the first cycle after reset, access rules,
+                       a fence bit cleared in the cycle the FENCE sets it, counters cleared in
+                       every cycle of a busy stretch
    ``top_ring``        ring wrap, doorbells while busy, high ring address, odd size, fence counts
    ``top_store``       loads then STORE_FORCES clear=1 and FENCE irq=1, irq masking
    ``top_step``        full step on a water box: bit-exact, zero sum, float64 accuracy, utilization
@@ -92,8 +94,12 @@ table.
    ``top_corners``     one bank, same j everywhere, boundary, exact cutoff, coincident atoms,
                        empty and one-entry lists, accumulator overflow, scalar saturation
    ``top_abort``       abort in the middle of a list then a step, abort then a new ring at once
-   ``top_errors``      every cause code with its address and interrupt
+   ``top_errors``      every cause code with its address and interrupt, a list read error of the
+                       third of four back-to-back runs while the first still issues
    ``top_reset``       reset alone in mid-run, mid-store and mid-load, doorbell in the sweep
+   ``top_random``      random rings on fixed seeds with reloads, stores, fences, varied lists and
+                       doorbells while busy, failing descriptors and aborts with recovery, every
+                       store, register and counter
    ==================  ============================================================================
 
 The full 4,096-atom step runs as ``step_full_box`` of ``top_step`` and

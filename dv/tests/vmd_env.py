@@ -494,6 +494,17 @@ class VmdEnv:
             self.model.hand_over(tail, stop_before=placed[model_stop] if model_stop < len(placed) else None)
         return placed
 
+    async def wait_ring_room(self, count, timeout=200000):
+        """Wait until count more descriptors fit behind those not yet taken."""
+        start = self.cycle
+        while True:
+            head = await self.reg("RING_HEAD")
+            pending = (self.ring.tail - head) % self.ring.size
+            if pending + count < self.ring.size:
+                return
+            assert self.cycle - start < timeout, "ring stays full (RING_HEAD %d)" % head
+            await ClockCycles(self.dut.clk, 32)
+
     async def raw_write(self, name, value):
         """Register write that the model does not follow."""
         resp = await self.axil.write(model.OFFSET[name], (value & 0xFFFFFFFF).to_bytes(4, "little"))

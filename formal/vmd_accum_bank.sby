@@ -23,3 +23,4 @@ vmd_accum_bank_fv.sv
 ../rtl/vmd_defs.vh
 ../rtl/vmd_accum_bank.v
 ../rtl/vmd_ram_1r1w.v
+../rtl/vmd_ram_macros.vh

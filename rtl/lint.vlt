@@ -8,6 +8,9 @@
 // unused in any one module. The -match keeps the waiver on every inclusion,
 // where a waiver by file alone missed all but some of them.
 lint_off -rule UNUSEDPARAM -file "*vmd_defs.vh" -match "*"
+// Each RAM wrapper tiles onto its own macro kinds, so the names of the other
+// kinds go unused there.
+lint_off -rule UNUSEDPARAM -file "*vmd_ram_macros.vh" -match "*"
 
 // Force pipeline
 // The energy products are 64 bits wide, so their limit never acts and its

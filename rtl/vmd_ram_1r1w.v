@@ -4,100 +4,32 @@
 
 // A read and a write of one address in the same cycle return the old word.
 // Users that need the new word forward it around the RAM.
-module vmd_ram_1r1w #(
-    parameter DEPTH  = 512,
-    parameter WIDTH  = 147,
-    parameter ADDR_W = 9
-) (
-    input               clk,
-    input               rd_en,
-    input  [ADDR_W-1:0] rd_addr,
-    output [ WIDTH-1:0] rd_data,
-    input               wr_en,
-    input  [ADDR_W-1:0] wr_addr,
-    input  [ WIDTH-1:0] wr_data
+module vmd_ram_1r1w (
+    clk,
+    rd_en,
+    rd_addr,
+    rd_data,
+    wr_en,
+    wr_addr,
+    wr_data
 );
 
-  // ==========================================================================
-  // Macro selection
-  // ==========================================================================
+  parameter DEPTH = 512;
+  parameter WIDTH = 147;
+  parameter ADDR_W = 9;
 
-  localparam MAX_FLOP_BITS = 4096;
+  `include "vmd_ram_macros.vh"
 
-  localparam MACRO_128X64 = 0;
-  localparam MACRO_64X64 = 1;
-  localparam MACRO_32X46 = 2;
-  localparam NUM_MACROS = MACRO_32X46 + 1;
+  input wire clk;
+  input wire rd_en;
+  input wire [ADDR_W-1:0] rd_addr;
+  output wire [WIDTH-1:0] rd_data;
+  input wire wr_en;
+  input wire [ADDR_W-1:0] wr_addr;
+  input wire [WIDTH-1:0] wr_data;
 
-`ifdef VMD_USE_MACROS
-  localparam USE_MACROS = (DEPTH * WIDTH > MAX_FLOP_BITS);
-`else
-  localparam USE_MACROS = 0;
-`endif
-
-  function integer macro_depth(input integer sel);
-    begin
-      case (sel)
-        MACRO_128X64: macro_depth = 128;
-        MACRO_64X64:  macro_depth = 64;
-        default:      macro_depth = 32;
-      endcase
-    end
-  endfunction
-
-  function integer macro_width(input integer sel);
-    begin
-      case (sel)
-        MACRO_128X64: macro_width = 64;
-        MACRO_64X64:  macro_width = 64;
-        default:      macro_width = 46;
-      endcase
-    end
-  endfunction
-
-  // Rows that would leave only a few flop bits over stay in flops.
-  function integer macro_rows(input integer sel);
-    integer full_rows;
-    integer spare_rows;
-    begin
-      full_rows  = DEPTH / macro_depth(sel);
-      spare_rows = DEPTH - full_rows * macro_depth(sel);
-      if (spare_rows == 0 || (full_rows > 0 && spare_rows * WIDTH <= MAX_FLOP_BITS)) begin
-        macro_rows = full_rows;
-      end else begin
-        macro_rows = full_rows + 1;
-      end
-    end
-  endfunction
-
-  function integer macro_cols(input integer sel);
-    begin
-      macro_cols = (WIDTH + macro_width(sel) - 1) / macro_width(sel);
-    end
-  endfunction
-
-  // Fewest macros first, then fewest macro bits.
-  function integer best_macro(input integer first);
-    integer sel;
-    integer count;
-    integer bits;
-    integer best_count;
-    integer best_bits;
-    begin
-      best_macro = first;
-      best_count = macro_rows(first) * macro_cols(first);
-      best_bits  = best_count * macro_depth(first) * macro_width(first);
-      for (sel = first + 1; sel < NUM_MACROS; sel = sel + 1) begin
-        count = macro_rows(sel) * macro_cols(sel);
-        bits  = count * macro_depth(sel) * macro_width(sel);
-        if (count < best_count || (count == best_count && bits < best_bits)) begin
-          best_macro = sel;
-          best_count = count;
-          best_bits  = bits;
-        end
-      end
-    end
-  endfunction
+  // Word of the last read, from the mapping below
+  wire [WIDTH-1:0] read_word;
 
   generate
     if (USE_MACROS) begin : g_macro
@@ -106,7 +38,7 @@ module vmd_ram_1r1w #(
       // Macro tiles
       // ======================================================================
 
-      localparam SEL = best_macro(0);
+      localparam SEL = best_macro(REGFILE_128X64, REGFILE_32X46);
       localparam TILE_DEPTH = macro_depth(SEL);
       localparam TILE_WIDTH = macro_width(SEL);
       localparam TILE_AW = $clog2(TILE_DEPTH);
@@ -130,8 +62,6 @@ module vmd_ram_1r1w #(
       wire [    TILE_WIDTH-1:0] full_mask = {TILE_WIDTH{1'b1}};
 
       reg  [        SLOT_W-1:0] read_slot_reg;
-      reg                       read_done_reg;
-      reg  [         WIDTH-1:0] hold_reg;
 
       assign wdata_bus[WIDTH-1:0] = wr_data;
       if (BUS_W > WIDTH) begin : g_wdata_pad
@@ -140,8 +70,6 @@ module vmd_ram_1r1w #(
 
       // Read data of each slot, zero past the last one
       wire [BUS_W-1:0] slot_rdata[0:SLOT_ROWS-1];
-      // Pad bits of the last column are never read.
-      wire [WIDTH-1:0] read_bus = slot_rdata[read_slot_reg][WIDTH-1:0];
 
       genvar row;
       genvar col;
@@ -153,7 +81,7 @@ module vmd_ram_1r1w #(
           wire [TILE_WIDTH-1:0] tile_rd;
           assign slot_rdata[row][col*TILE_WIDTH+:TILE_WIDTH] = tile_rd;
           case (SEL)
-            MACRO_128X64: begin : g_m
+            REGFILE_128X64: begin : g_m
               fakeregfile_128x64 u_macro (
                   .rclk     (clk),
                   .ren_in   (tile_ren),
@@ -166,7 +94,7 @@ module vmd_ram_1r1w #(
                   .wmask_in (full_mask)
               );
             end
-            MACRO_64X64: begin : g_m
+            REGFILE_64X64: begin : g_m
               fakeregfile_64x64 u_macro (
                   .rclk     (clk),
                   .ren_in   (tile_ren),
@@ -217,7 +145,7 @@ module vmd_ram_1r1w #(
         // Read view of the spill rows, zero past the last one
         genvar spill_row;
         for (spill_row = 0; spill_row < SPILL_READ_ROWS; spill_row = spill_row + 1) begin : g_read
-          if (spill_row < SPILL_ROWS) begin : g_row
+          if (spill_row < SPILL_ROWS) begin : g_spill_row
             assign spill_row_data[spill_row] = spill_reg[spill_row];
           end else begin : g_pad
             assign spill_row_data[spill_row] = {WIDTH{1'b0}};
@@ -235,18 +163,14 @@ module vmd_ram_1r1w #(
         assign slot_rdata[slot] = {BUS_W{1'b0}};
       end
 
-      // Read data hold
-      // The macros give defined data only in the cycle after a read, so the
-      // wrapper keeps the last read word itself.
+      // Slot of the last read. Pad bits of the last column are never read.
       always @(posedge clk) begin
-        read_done_reg <= rd_en;
-        hold_reg      <= rd_data;
         if (rd_en) begin
           read_slot_reg <= rd_tile_row[SLOT_W-1:0];
         end
       end
 
-      assign rd_data = read_done_reg ? read_bus : hold_reg;
+      assign read_word = slot_rdata[read_slot_reg][WIDTH-1:0];
 
     end else begin : g_flop
 
@@ -285,9 +209,29 @@ module vmd_ram_1r1w #(
         assign mem_read = mem_reg[rd_addr];
       end
 
-      assign rd_data = rdata_reg;
+      assign read_word = rdata_reg;
 
     end
   endgenerate
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+
+  // Read data is valid in the cycle after a read only. Simulation drives it
+  // unknown in every other cycle, in both mappings, so that no user can come
+  // to rely on an older word. Synthesis takes the word as it is, because it
+  // would drop the unknown arm anyway and warn wherever the unknown reaches.
+`ifdef SYNTHESIS
+  assign rd_data = read_word;
+`else
+  reg read_done_reg;
+
+  always @(posedge clk) begin
+    read_done_reg <= rd_en;
+  end
+
+  assign rd_data = read_done_reg ? read_word : {WIDTH{1'bx}};
+`endif
 
 endmodule

@@ -2,114 +2,30 @@
 // vmd_ram_1rw.v : single-port RAM wrapper with macro tiling
 // ============================================================================
 
-module vmd_ram_1rw #(
-    parameter DEPTH  = 512,
-    parameter WIDTH  = 128,
-    parameter ADDR_W = 9
-) (
-    input               clk,
-    input               en,
-    input               we,
-    input  [ADDR_W-1:0] addr,
-    input  [ WIDTH-1:0] wdata,
-    output [ WIDTH-1:0] rdata
+module vmd_ram_1rw (
+    clk,
+    en,
+    we,
+    addr,
+    wdata,
+    rdata
 );
 
-  // ==========================================================================
-  // Macro selection
-  // ==========================================================================
+  parameter DEPTH = 512;
+  parameter WIDTH = 128;
+  parameter ADDR_W = 9;
 
-  localparam MAX_FLOP_BITS = 4096;
+  `include "vmd_ram_macros.vh"
 
-  localparam MACRO_256X128 = 0;
-  localparam MACRO_256X256 = 1;
-  localparam MACRO_256X64 = 2;
-  localparam MACRO_64X256 = 3;
-  localparam MACRO_128X64 = 4;
-  localparam MACRO_2048X39 = 5;
-  localparam MACRO_256X32 = 6;
-  localparam MACRO_256X34 = 7;
-  localparam NUM_MACROS = MACRO_256X34 + 1;
+  input wire clk;
+  input wire en;
+  input wire we;
+  input wire [ADDR_W-1:0] addr;
+  input wire [WIDTH-1:0] wdata;
+  output wire [WIDTH-1:0] rdata;
 
-`ifdef VMD_USE_MACROS
-  localparam USE_MACROS = (DEPTH * WIDTH > MAX_FLOP_BITS);
-`else
-  localparam USE_MACROS = 0;
-`endif
-
-  function integer macro_depth(input integer sel);
-    begin
-      case (sel)
-        MACRO_256X128: macro_depth = 256;
-        MACRO_256X256: macro_depth = 256;
-        MACRO_256X64:  macro_depth = 256;
-        MACRO_64X256:  macro_depth = 64;
-        MACRO_128X64:  macro_depth = 128;
-        MACRO_2048X39: macro_depth = 2048;
-        MACRO_256X32:  macro_depth = 256;
-        default:       macro_depth = 256;
-      endcase
-    end
-  endfunction
-
-  function integer macro_width(input integer sel);
-    begin
-      case (sel)
-        MACRO_256X128: macro_width = 128;
-        MACRO_256X256: macro_width = 256;
-        MACRO_256X64:  macro_width = 64;
-        MACRO_64X256:  macro_width = 256;
-        MACRO_128X64:  macro_width = 64;
-        MACRO_2048X39: macro_width = 39;
-        MACRO_256X32:  macro_width = 32;
-        default:       macro_width = 34;
-      endcase
-    end
-  endfunction
-
-  // Rows that would leave only a few flop bits over stay in flops.
-  function integer macro_rows(input integer sel);
-    integer full_rows;
-    integer spare_rows;
-    begin
-      full_rows  = DEPTH / macro_depth(sel);
-      spare_rows = DEPTH - full_rows * macro_depth(sel);
-      if (spare_rows == 0 || (full_rows > 0 && spare_rows * WIDTH <= MAX_FLOP_BITS)) begin
-        macro_rows = full_rows;
-      end else begin
-        macro_rows = full_rows + 1;
-      end
-    end
-  endfunction
-
-  function integer macro_cols(input integer sel);
-    begin
-      macro_cols = (WIDTH + macro_width(sel) - 1) / macro_width(sel);
-    end
-  endfunction
-
-  // Fewest macros first, then fewest macro bits.
-  function integer best_macro(input integer first);
-    integer sel;
-    integer count;
-    integer bits;
-    integer best_count;
-    integer best_bits;
-    begin
-      best_macro = first;
-      best_count = macro_rows(first) * macro_cols(first);
-      best_bits  = best_count * macro_depth(first) * macro_width(first);
-      for (sel = first + 1; sel < NUM_MACROS; sel = sel + 1) begin
-        count = macro_rows(sel) * macro_cols(sel);
-        bits  = count * macro_depth(sel) * macro_width(sel);
-        if (count < best_count || (count == best_count && bits < best_bits)) begin
-          best_macro = sel;
-          best_count = count;
-          best_bits  = bits;
-        end
-      end
-    end
-  endfunction
+  // Word of the last read, from the mapping below
+  wire [WIDTH-1:0] read_word;
 
   generate
     if (USE_MACROS) begin : g_macro
@@ -118,7 +34,7 @@ module vmd_ram_1rw #(
       // Macro tiles
       // ======================================================================
 
-      localparam SEL = best_macro(0);
+      localparam SEL = best_macro(MACRO_256X128, MACRO_256X34);
       localparam TILE_DEPTH = macro_depth(SEL);
       localparam TILE_WIDTH = macro_width(SEL);
       localparam TILE_AW = $clog2(TILE_DEPTH);
@@ -136,14 +52,10 @@ module vmd_ram_1rw #(
       wire [       TILE_AW-1:0] tile_addr = addr_wide[TILE_AW-1:0];
       wire [        ADDR_W-1:0] tile_row = addr_wide[ADDR_W+TILE_AW-1:TILE_AW];
       wire [         BUS_W-1:0] wdata_bus;
-      wire [         BUS_W-1:0] slot_rdata                                      [0:SLOT_ROWS-1];
+      wire [         BUS_W-1:0] slot_rdata                                     [0:SLOT_ROWS-1];
       wire                      read = en && !we;
 
       reg  [        SLOT_W-1:0] read_slot_reg;
-      reg                       read_done_reg;
-      reg  [         WIDTH-1:0] hold_reg;
-      // Pad bits of the last column are never read.
-      wire [         WIDTH-1:0] read_bus = slot_rdata[read_slot_reg][WIDTH-1:0];
 
       assign wdata_bus[WIDTH-1:0] = wdata;
       if (BUS_W > WIDTH) begin : g_wdata_pad
@@ -262,7 +174,7 @@ module vmd_ram_1rw #(
 
         genvar spill_row;
         for (spill_row = 0; spill_row < SPILL_READ_ROWS; spill_row = spill_row + 1) begin : g_read
-          if (spill_row < SPILL_ROWS) begin : g_row
+          if (spill_row < SPILL_ROWS) begin : g_spill_row
             assign spill_row_data[spill_row] = spill_reg[spill_row];
           end else begin : g_pad
             assign spill_row_data[spill_row] = {WIDTH{1'b0}};
@@ -281,18 +193,14 @@ module vmd_ram_1rw #(
         assign slot_rdata[slot] = {BUS_W{1'b0}};
       end
 
-      // Read data hold
-      // The macros give defined data only in the cycle after a read, so the
-      // wrapper keeps the last read word itself.
+      // Slot of the last read. Pad bits of the last column are never read.
       always @(posedge clk) begin
-        read_done_reg <= read;
-        hold_reg      <= rdata;
         if (read) begin
           read_slot_reg <= tile_row[SLOT_W-1:0];
         end
       end
 
-      assign rdata = read_done_reg ? read_bus : hold_reg;
+      assign read_word = slot_rdata[read_slot_reg][WIDTH-1:0];
 
     end else begin : g_flop
 
@@ -331,9 +239,29 @@ module vmd_ram_1rw #(
         assign mem_read = mem_reg[addr];
       end
 
-      assign rdata = rdata_reg;
+      assign read_word = rdata_reg;
 
     end
   endgenerate
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+
+  // Read data is valid in the cycle after a read only. Simulation drives it
+  // unknown in every other cycle, in both mappings, so that no user can come
+  // to rely on an older word. Synthesis takes the word as it is, because it
+  // would drop the unknown arm anyway and warn wherever the unknown reaches.
+`ifdef SYNTHESIS
+  assign rdata = read_word;
+`else
+  reg read_done_reg;
+
+  always @(posedge clk) begin
+    read_done_reg <= en && !we;
+  end
+
+  assign rdata = read_done_reg ? read_word : {WIDTH{1'bx}};
+`endif
 
 endmodule

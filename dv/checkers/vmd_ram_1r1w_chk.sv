@@ -33,10 +33,20 @@ module vmd_ram_1r1w_chk #(
   a_write_range :
   assert property (wr_en |-> int'(wr_addr) < DEPTH);
 
-  // Read data holds unless a read was made. The RAM has no reset, so an edge
-  // at time zero, where the inputs race the clock, is not checked.
-  a_hold :
-  assert property ($time != 0 && !rd_en && !$isunknown(rd_data) |=> $stable(rd_data));
+  // Rows written so far
+  logic [DEPTH-1:0] written = '0;
+
+  always @(posedge clk) begin
+    if (wr_en && !$isunknown(wr_addr) && int'(wr_addr) < DEPTH) begin
+      written[wr_addr] <= 1'b1;
+    end
+  end
+
+  // Read data is defined in the cycle after a read of a written row, also when
+  // the same row is written in the read cycle. In every other cycle it is
+  // undefined, and users must not sample it.
+  a_read_defined :
+  assert property (rd_en && written[rd_addr] |=> !$isunknown(rd_data));
 
   c_collision :
   cover property (rd_en && wr_en && rd_addr == wr_addr);

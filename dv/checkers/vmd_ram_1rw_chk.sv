@@ -28,9 +28,18 @@ module vmd_ram_1rw_chk #(
   a_addr_range :
   assert property (en |-> int'(addr) < DEPTH);
 
-  // Read data holds unless a read was made. The RAM has no reset, so an edge
-  // at time zero, where the inputs race the clock, is not checked.
-  a_hold :
-  assert property ($time != 0 && !(en && !we) && !$isunknown(rdata) |=> $stable(rdata));
+  // Rows written so far
+  logic [DEPTH-1:0] written = '0;
+
+  always @(posedge clk) begin
+    if (en && we && !$isunknown(addr) && int'(addr) < DEPTH) begin
+      written[addr] <= 1'b1;
+    end
+  end
+
+  // Read data is defined in the cycle after a read of a written row. In every
+  // other cycle it is undefined, and users must not sample it.
+  a_read_defined :
+  assert property (en && !we && written[addr] |=> !$isunknown(rdata));
 
 endmodule

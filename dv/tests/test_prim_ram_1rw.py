@@ -44,10 +44,15 @@ MACRO_SHAPES = {
 }
 
 
-def bits_field(bits, index, width, slot):
-    """Field of a bit string (MSB first); a field with unknown bits gives None."""
+def bits_text(bits, index, width, slot):
+    """Field of a bit string (MSB first) as text."""
     end = len(bits) - index * slot
-    text = bits[end - width : end]
+    return bits[end - width : end]
+
+
+def bits_field(bits, index, width, slot):
+    """Field of a bit string; a field with unknown bits gives None."""
+    text = bits_text(bits, index, width, slot)
     return int(text, 2) if set(text) <= {"0", "1"} else None
 
 
@@ -71,14 +76,21 @@ def check_mapping(dut, shapes, macros):
     dut._log.info("RAM mapping checked: %s", "macros" if macros else "flops")
 
 
+# Read data is defined only in the cycle after a read, and both mappings show
+# every other cycle as unknown.
+IDLE = "idle"
+
+
 class RamModel:
     def __init__(self, depth, width):
         self.depth = depth
         self.width = width
         self.mem = {}
-        self.read_value = None
+        # Word due on the read port: IDLE, None for an unwritten row, or a value
+        self.read_value = IDLE
         self.reads = 0
         self.checked = 0
+        self.idle_checked = 0
         self.collisions = 0
 
 
@@ -95,6 +107,14 @@ class Bench:
     def check(self, bits):
         for k, model in enumerate(self.models):
             if model.read_value is None:
+                continue
+            if model.read_value == IDLE:
+                text = bits_text(bits, k, model.width, self.slot)
+                assert set(text.lower()) == {"x"}, (
+                    f"cycle {self.cycle} ram {k} ({model.depth}x{model.width}): "
+                    f"read data {text} after a cycle without a read"
+                )
+                model.idle_checked += 1
                 continue
             got = bits_field(bits, k, model.width, self.slot)
             assert got == model.read_value, (
@@ -130,6 +150,7 @@ class Bench1rw(Bench):
         await RisingEdge(dut.clk)
         for k, op in enumerate(ops):
             model = self.models[k]
+            model.read_value = IDLE
             if op is None:
                 continue
             if op[0] == "w":
@@ -160,7 +181,7 @@ async def start_clock(dut):
 
 
 async def run_1rw(dut, macros):
-    """Fills every shape, then random reads and writes with read data held."""
+    """Fills every shape, then random reads, writes and idle cycles."""
     check_mapping(dut, SHAPES_1RW, macros)
     bench = Bench1rw(dut, SHAPES_1RW, MAX_W_1RW, MAX_A_1RW, seed=0x1F01)
     await start_clock(dut)
@@ -186,6 +207,7 @@ async def run_1rw(dut, macros):
             await bench.cycle_once(bench.random_ops(read_rate, write_rate, hot))
     for k, model in enumerate(bench.models):
         assert model.checked > 2000, f"ram {k}: only {model.checked} checked cycles"
+        assert model.idle_checked > 1000, f"ram {k}: only {model.idle_checked} idle cycles"
 
 
 @cocotb.test()

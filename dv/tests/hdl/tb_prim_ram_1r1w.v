@@ -17,9 +17,9 @@ module tb_prim_ram_1r1w #(
 );
 
   // Depth and width of each instance
-  function integer ram_depth(input integer k);
+  function integer ram_depth(input integer index);
     begin
-      case (k)
+      case (index)
         0:       ram_depth = 512;
         1:       ram_depth = 256;
         2:       ram_depth = 64;
@@ -32,9 +32,9 @@ module tb_prim_ram_1r1w #(
     end
   endfunction
 
-  function integer ram_width(input integer k);
+  function integer ram_width(input integer index);
     begin
-      case (k)
+      case (index)
         0:       ram_width = 147;
         1:       ram_width = 512;
         2:       ram_width = 128;

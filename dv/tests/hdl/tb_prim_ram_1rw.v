@@ -16,9 +16,9 @@ module tb_prim_ram_1rw #(
 );
 
   // Depth and width of each instance
-  function integer ram_depth(input integer k);
+  function integer ram_depth(input integer index);
     begin
-      case (k)
+      case (index)
         0:       ram_depth = 512;
         1:       ram_depth = 2080;
         2:       ram_depth = 256;
@@ -36,9 +36,9 @@ module tb_prim_ram_1rw #(
     end
   endfunction
 
-  function integer ram_width(input integer k);
+  function integer ram_width(input integer index);
     begin
-      case (k)
+      case (index)
         0:       ram_width = 128;
         1:       ram_width = 64;
         2:       ram_width = 256;

@@ -100,6 +100,8 @@ table.
    ``top_random``      random rings on fixed seeds with reloads, stores, fences, varied lists and
                        doorbells while busy, failing descriptors and aborts with recovery, every
                        store, register and counter
+   ``top_macros``      RAMs tiled onto the macro models: loads, an abort in the middle of a list,
+                       then a step in two back-to-back runs, with backpressure on every channel
    ==================  ============================================================================
 
 The full 4,096-atom step runs as ``step_full_box`` of ``top_step`` and

@@ -43,6 +43,7 @@ TEST_top_abort             := vmd_top           small
 TEST_top_errors            := vmd_top           small
 TEST_top_reset             := vmd_top           small
 START_top_reset            := random
+TEST_top_macros            := vmd_top           small  dv/tests/hdl/tb_prim_macros.f
 TEST_top_random            := vmd_top           small
 TEST_scatter               := tb_scatter        unit   dv/tests/hdl/tb_scatter.v rtl/vmd_scatter.v rtl/vmd_accum_bank.v rtl/vmd_fifo.v rtl/vmd_rr_arb.v rtl/vmd_ram_1r1w.v
 START_scatter              := random

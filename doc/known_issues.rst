@@ -25,9 +25,6 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K4    the full 4,096-atom step is not part of ``make  it takes several minutes on the simulator, so CI runs a 768-atom
          test``                                          box and ``make test-full`` runs the full one (Verification,
                                                          section 3.2)
-   K5    macro-mapped RAMs carry a hold register of      the macros' read data is unknown after a cycle without a read,
-         their width                                     and the wrapper keeps the hold rule of its port list, about
-                                                         41,000 flops in the large build
    K6    the streamer deals on counts that leave out     keeps the header decode off the comparison path, and dealing
          the pops of the same cycle                      does not change any result
    K7    one-entry lists issue at about 8 cycles per     no target covers it, and water-box lists are about 100 entries

@@ -359,3 +359,67 @@ in slices, and then pulses ``part_clear``. ``reduce_busy`` is high until the
 totals include every pipeline. ``trailer`` holds the totals in the trailer
 layout of interface section 6.5, and ``energy_total`` feeds the energy
 registers. ``reduce_clear`` zeroes the totals and pulses ``part_clear``.
+
+11. Memories
+============
+
+11.1 Wrappers and mapping
+-------------------------
+
+Every RAM is an instance of ``vmd_ram_1rw`` (one port that reads or writes) or
+``vmd_ram_1r1w`` (one read port and one write port). An array of at most 4,096
+bits is built in flops. With ``VMD_USE_MACROS`` defined, a larger array is
+tiled onto the ASAP7 macros, ``fakeram`` for the single-port wrapper and
+``fakeregfile`` for the other. The wrapper takes the macro that needs the
+fewest instances, then the fewest macro bits, and keeps the rows past the last
+full tile in flops when they hold at most 4,096 bits. Both wrappers take the
+macro shapes and this choice from ``vmd_ram_macros.vh``. The simulation models
+of the macros are in ``rtl/macros``.
+
+The memories of the large build are given in the following table. The small
+build has a quarter of the pipeline and bank memories.
+
+.. table:: Memories of the large build
+
+   ===================  ===========  =======  ===========================================  =========  ======
+   Memory               Shape        Wrapper  Macros per instance                          Instances  Macros
+   ===================  ===========  =======  ===========================================  =========  ======
+   atom bank            512 x 128    1RW      2 ``fakeram_256x128``                        32         64
+   accumulator bank     512 x 147    1R1W     12 ``fakeregfile_128x64``, 4 deep, 3 wide    32         384
+   dispersion slots     512 x 256    1RW      2 ``fakeram7_256x256``                       16         32
+   repulsion slots      512 x 256    1RW      2 ``fakeram7_256x256``                       16         32
+   electrostatic slots  1,024 x 256  1RW      4 ``fakeram7_256x256``                       16         64
+   type table           2,080 x 64   1RW      2 ``fakeram7_2048x39``, 32 rows in flops     16         32
+   landing RAM          256 x 512    1R1W     16 ``fakeregfile_128x64``, 2 deep, 8 wide    1          16
+   ===================  ===========  =======  ===========================================  =========  ======
+
+11.2 Read data
+--------------
+
+Read data is valid in the cycle after a read and undefined in every later
+cycle, in both mappings. The wrappers keep no copy of it. In simulation they
+drive it unknown in every cycle that does not follow a read, as the macro
+models do, so a unit that samples it late fails its tests in either build. A
+write cycle of the single-port wrapper reads nothing. A read and a write of one
+row in the same cycle of the 1R1W wrapper return the old word. The bound
+checkers assert that read data is known in the cycle after a read of a row
+that has been written.
+
+Each unit takes the word in that cycle, as given in the following table.
+
+.. table:: Read data users
+
+   ================  ================  =====================================================
+   Unit              Memory            Register that takes the word
+   ================  ================  =====================================================
+   atom store        atom bank         crossbar output, for the granted pipeline
+   kernel lane       kernel slots      segment register, zero for an unused lane
+   type table        type table        entry register, zero for a type not loaded
+   accumulator bank  accumulator bank  base register of stage B, also the store read-out
+   DMA               landing RAM       client buffer or loader register of the beat's client
+   ================  ================  =====================================================
+
+The DMA reads a landing beat only when its client can take it in the next
+cycle (``client_take``), so a beat never waits on a stalled client and needs
+no skid register. The table and type loaders hold a beat in their own register
+while they write it out over two and eight cycles.

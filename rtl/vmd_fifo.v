@@ -2,22 +2,37 @@
 // vmd_fifo.v : synchronous FIFO in flops
 // ============================================================================
 
-module vmd_fifo #(
-    parameter WIDTH = 8,
-    parameter DEPTH = 4,
-    parameter CNT_W = 3
-) (
-    input              clk,
-    input              rst_n,
-    input              clear,
-    input              in_valid,
-    output             in_ready,
-    input  [WIDTH-1:0] in_data,
-    output             out_valid,
-    input              out_ready,
-    output [WIDTH-1:0] out_data,
-    output [CNT_W-1:0] count
+module vmd_fifo (
+    clk,
+    rst_n,
+    clear,
+    in_valid,
+    in_ready,
+    in_data,
+    out_valid,
+    out_ready,
+    out_data,
+    count
 );
+
+  parameter WIDTH = 8;
+  parameter DEPTH = 4;
+  parameter CNT_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  // Write side
+  input wire in_valid;
+  output wire in_ready;
+  input wire [WIDTH-1:0] in_data;
+
+  // Read side
+  output wire out_valid;
+  input wire out_ready;
+  output wire [WIDTH-1:0] out_data;
+  output wire [CNT_W-1:0] count;
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam PTR_ROWS = 1 << PTR_W;

@@ -4,19 +4,24 @@
 
 // With RESET set the stages clear on reset, for valid bits and other control.
 // Data lines leave it clear and carry no reset.
-module vmd_pipe_delay #(
-    parameter WIDTH  = 1,
-    parameter STAGES = 1,
-    parameter RESET  = 0
-) (
-    input              clk,
-    // Unused without RESET
-    /* verilator lint_off UNUSEDSIGNAL */
-    input              rst_n,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  [WIDTH-1:0] in_data,
-    output [WIDTH-1:0] out_data
+module vmd_pipe_delay (
+    clk,
+    rst_n,
+    in_data,
+    out_data
 );
+
+  parameter WIDTH = 1;
+  parameter STAGES = 1;
+  parameter RESET = 0;
+
+  input wire clk;
+  // Unused without RESET
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire rst_n;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [WIDTH-1:0] in_data;
+  output wire [WIDTH-1:0] out_data;
 
   reg [WIDTH-1:0] stage_reg[0:STAGES-1];
 

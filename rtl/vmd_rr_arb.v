@@ -2,18 +2,26 @@
 // vmd_rr_arb.v : round-robin arbiter with accept-gated pointer
 // ============================================================================
 
-module vmd_rr_arb #(
-    parameter N     = 4,
-    parameter IDX_W = 2
-) (
-    input              clk,
-    input              rst_n,
-    input  [    N-1:0] req,
-    output [    N-1:0] grant,
-    output [IDX_W-1:0] grant_idx,
-    output             grant_valid,
-    input              accept
+module vmd_rr_arb (
+    clk,
+    rst_n,
+    req,
+    grant,
+    grant_idx,
+    grant_valid,
+    accept
 );
+
+  parameter N = 4;
+  parameter IDX_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [N-1:0] req;
+  output wire [N-1:0] grant;
+  output wire [IDX_W-1:0] grant_idx;
+  output wire grant_valid;
+  input wire accept;
 
   localparam integer LAST_IDX = N - 1;
 

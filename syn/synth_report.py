@@ -15,7 +15,9 @@ NUMBER = r"-?\d+(?:\.\d+)?"
 STAMP = re.compile(r"#.*generated-by:.*")
 RESULT_LINE = re.compile(rf"(cells|registers|area|worst slack|total negative slack|cpu|peak memory) ({NUMBER}|none)(?: s| MB)?")
 RESULT_NOTE = re.compile(r"slacks are by ideal clocks.*")
-REPLICA = re.compile(r"^([A-Za-z_]\w*)\[\d+\](?=[./])")
+REPLICA = re.compile(r"\[\d+\](?=[./])")
+CELL_PIN = re.compile(r"\$\w+/\w+$")
+BIT = re.compile(r"\[\d+\]$")
 ENDPOINT = re.compile(rf"Endpoint (\S+), slack ({NUMBER}), from (\S+)")
 ESTIMATE = re.compile(rf"estimated slack ({NUMBER})")
 KIND = re.compile(r"(register|macro) (\S+)")
@@ -76,10 +78,13 @@ def read_estimate(folder):
     return float(match.group(1))
 
 
-# Copies of one path in replicated units (g_pipe[0] to g_pipe[15]) are shown
-# once, under the index *.
+# Paths that differ only in the copy of a generated block (g_pipe[0] to
+# g_pipe[15]) or in the bit of a register or port are shown once, with the
+# index *, and the cell tag and pin of a register are left off.
 def fold_copies(name):
-    return REPLICA.sub(r"\1[*]", name, count=1)
+    name = REPLICA.sub("[*]", name)
+    name = CELL_PIN.sub("", name)
+    return BIT.sub("[*]", name)
 
 
 def read_endpoints(folder):
@@ -238,9 +243,9 @@ def print_summary(summary, out):
             f"{count * module['macros']:>8,}{count * module['area']:>14,.1f}\n"
         )
 
-    out.write(f"\n  {'slack (ps)':>10}{'copies':>8}  path\n")
+    out.write(f"\n  {'slack (ps)':>10}{'endpoints':>11}  path\n")
     for slack, copies, start, end in summary["endpoints"]:
-        out.write(f"  {slack:>10.1f}{copies:>8}  {start}\n  {'':>18}  -> {end}\n")
+        out.write(f"  {slack:>10.1f}{copies:>11}  {start}\n  {'':>21}  -> {end}\n")
     out.write("\n")
 
 

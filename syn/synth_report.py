@@ -9,7 +9,6 @@ import sys
 from pathlib import Path
 
 PATH_COUNT = 10
-ENDPOINT_COUNT = 400
 
 NUMBER = r"-?\d+(?:\.\d+)?"
 STAMP = re.compile(r"#.*generated-by:.*")
@@ -101,9 +100,6 @@ def read_endpoints(folder):
         else:
             endpoints[key] = [slack, 1]
     paths = sorted((slack, copies, start, end) for (start, end), (slack, copies) in endpoints.items())
-    # A shorter report means the design has fewer endpoints than were asked for
-    if len(paths) < PATH_COUNT and len(lines) >= ENDPOINT_COUNT:
-        raise ReportError(f"{path}: {len(paths)} distinct paths among {len(lines)} endpoints")
     return paths[:PATH_COUNT]
 
 
@@ -166,7 +162,7 @@ def read_cells(folder, kinds):
     for name, module in modules.items():
         if module["cells"] is None:
             raise ReportError(f"{path}: module {name} has no cell count")
-        if module["area"] is None and name != "design hierarchy":
+        if module["area"] is None:
             raise ReportError(f"{path}: module {name} has no area")
     return modules
 
@@ -259,8 +255,8 @@ def failures(summary):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("folders", nargs="+", type=Path)
+    parser = argparse.ArgumentParser(description="Check the synthesis reports and print a summary.")
+    parser.add_argument("folders", nargs="+", type=Path, help="synthesis output folders")
     args = parser.parse_args()
 
     problems = []

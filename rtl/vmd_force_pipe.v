@@ -71,9 +71,9 @@ module vmd_force_pipe (
   // Stage plan
   // ==========================================================================
   // Stage k holds what its registers captured k cycles after the input cycle.
-  // Stage 1 registers the input, selects the i register and the run set and
-  // starts the difference. The constants below follow the latencies of the
-  // sub-modules.
+  // Stage 1 registers the input together with its i register, selects the run
+  // set and starts the difference. The constants below follow the latencies of
+  // the sub-modules.
   localparam LAT = 40;
   localparam GEOM_OUT = 13;
   localparam LANE_OUT = 24;
@@ -117,7 +117,6 @@ module vmd_force_pipe (
     in_charge_reg <= atom_rec[REC_CHARGE_LSB+:CHARGE_W];
   end
 
-  wire entry_i = in_valid_reg && in_meta_reg[ENT_IS_I_BIT];
   wire entry_bubble = in_valid_reg && in_meta_reg[META_BUBBLE_BIT];
   wire entry_pair = in_valid_reg && !in_meta_reg[ENT_IS_I_BIT] && !in_meta_reg[META_BUBBLE_BIT];
   wire entry_end = entry_bubble || (entry_pair && in_meta_reg[META_LIST_END_BIT]);
@@ -130,24 +129,49 @@ module vmd_force_pipe (
   wire [TYPE_W-1:0] rec_type = in_type_reg;
   wire [CHARGE_W-1:0] rec_charge = in_charge_reg;
 
-  // i registers, one per list tag
+  // i registers, one per list tag, with their load strobes decoded at the
+  // input
+  wire issue_tag = issue_meta[ENT_LTAG_BIT];
+  wire issue_i = issue_valid && issue_meta[ENT_IS_I_BIT];
+  reg [1:0] ireg_load_reg;
   reg [IREG_W-1:0] ireg0_reg;
   reg [IREG_W-1:0] ireg1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      ireg_load_reg <= 2'b00;
+    end else begin
+      ireg_load_reg <= {issue_i && issue_tag, issue_i && !issue_tag};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       ireg0_reg <= {IREG_W{1'b0}};
       ireg1_reg <= {IREG_W{1'b0}};
-    end else if (entry_i) begin
-      if (list_tag) begin
-        ireg1_reg <= {entry_atom, rec_charge, rec_type, rec_pos};
-      end else begin
+    end else begin
+      if (ireg_load_reg[0]) begin
         ireg0_reg <= {entry_atom, rec_charge, rec_type, rec_pos};
+      end
+      if (ireg_load_reg[1]) begin
+        ireg1_reg <= {entry_atom, rec_charge, rec_type, rec_pos};
       end
     end
   end
 
-  wire [    IREG_W-1:0] ireg = list_tag ? ireg1_reg : ireg0_reg;
+  // The i register of an entry is selected in the cycle before stage 1, so
+  // that the list tag does not steer the difference. An i entry of the same
+  // tag in stage 1 is not in its register yet and is taken from the record.
+  reg [IREG_W-1:0] ireg_sel_reg;
+  always @(posedge clk) begin
+    if (ireg_load_reg[issue_tag]) begin
+      ireg_sel_reg <= {entry_atom, rec_charge, rec_type, rec_pos};
+    end else begin
+      ireg_sel_reg <= issue_tag ? ireg1_reg : ireg0_reg;
+    end
+  end
+
+  wire [    IREG_W-1:0] ireg = ireg_sel_reg;
   wire [   3*POS_W-1:0] i_pos = ireg[0+:3*POS_W];
   wire [    TYPE_W-1:0] i_type = ireg[3*POS_W+:TYPE_W];
   wire [  CHARGE_W-1:0] i_charge = ireg[3*POS_W+TYPE_W+:CHARGE_W];
@@ -481,6 +505,7 @@ module vmd_force_pipe (
   endgenerate
 
   wire [SCALAR_W-1:0] scalar;
+  wire [SCALAR_W-2:0] scalar_ones;
   wire                scalar_saturated;
   wire [ENERGY_W-1:0] energy;
 
@@ -490,6 +515,7 @@ module vmd_force_pipe (
       .lane_saturated  (lane_saturated),
       .lane_energy     (lane_energy),
       .scalar          (scalar),
+      .scalar_ones     (scalar_ones),
       .scalar_saturated(scalar_saturated),
       .energy          (energy)
   );
@@ -530,6 +556,7 @@ module vmd_force_pipe (
   vmd_pipe_force u_force (
       .clk             (clk),
       .scalar          (scalar),
+      .scalar_ones     (scalar_ones),
       .scalar_saturated(scalar_saturated),
       .distance        (dist_force),
       .sign            (sign_force),

@@ -49,21 +49,26 @@ module vmd_kernel_lane_step (
     bundle_a_reg  <= bundle_in;
   end
 
-  // Product sum
-  reg [HORNER_W-1:0] part_reg;
-  reg [HORNER_W-1:0] addend_b_reg;
+  // Lower half of the three-term sum with its carry of up to 2, and the
+  // upper half without that carry
+  wire [HALF_W+1:0] lower_sum = {2'b00, prod_high_reg[HALF_W-1:0]} +
+      {2'b00, prod_low_reg[HORNER_W-1:HALF_W]} + {2'b00, addend_reg[HALF_W-1:0]};
+  reg [HALF_W-1:0] lower_reg;
+  reg [1:0] lower_carry_reg;
+  reg [HALF_W-1:0] upper_reg;
   reg [BUNDLE_W-1:0] bundle_b_reg;
   always @(posedge clk) begin
-    part_reg     <= prod_high_reg + {{HALF_W{1'b0}}, prod_low_reg[HORNER_W-1:HALF_W]};
-    addend_b_reg <= addend_reg;
-    bundle_b_reg <= bundle_a_reg;
+    lower_reg       <= lower_sum[HALF_W-1:0];
+    lower_carry_reg <= lower_sum[HALF_W+1:HALF_W];
+    upper_reg       <= prod_high_reg[HORNER_W-1:HALF_W] + addend_reg[HORNER_W-1:HALF_W];
+    bundle_b_reg    <= bundle_a_reg;
   end
 
-  // Coefficient
+  // Upper half with the carry
   reg [HORNER_W-1:0] h_reg;
   reg [BUNDLE_W-1:0] bundle_c_reg;
   always @(posedge clk) begin
-    h_reg        <= part_reg + addend_b_reg;
+    h_reg        <= {upper_reg + {{(HALF_W - 2) {1'b0}}, lower_carry_reg}, lower_reg};
     bundle_c_reg <= bundle_b_reg;
   end
 

@@ -9,6 +9,7 @@
 module vmd_pipe_force (
     clk,
     scalar,
+    scalar_ones,
     scalar_saturated,
     distance,
     sign,
@@ -21,7 +22,11 @@ module vmd_pipe_force (
   `include "vmd_defs.vh"
 
   input wire clk;
+  // Only the sign of scalar is used, and the checker reads the rest
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [SCALAR_W-1:0] scalar;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SCALAR_W-2:0] scalar_ones;
   input wire scalar_saturated;
   input wire [3*DIST_LIMIT_LOG2-1:0] distance;
   input wire [2:0] sign;
@@ -37,14 +42,13 @@ module vmd_pipe_force (
 
   // |s| is taken as (s xor sign) + sign, and the + sign becomes one distance
   // added into the low column, so no stage negates the scalar.
-  wire                scalar_neg = scalar[SCALAR_W-1];
-  wire [SCALAR_W-2:0] scalar_ones = scalar[SCALAR_W-2:0] ^ {(SCALAR_W - 1) {scalar_neg}};
+  wire scalar_neg = scalar[SCALAR_W-1];
 
   // Saturation of the scalar, beside the products
-  reg                 sat_a_reg;
-  reg                 sat_b_reg;
-  reg                 sat_c_reg;
-  reg                 sat_reg;
+  reg  sat_a_reg;
+  reg  sat_b_reg;
+  reg  sat_c_reg;
+  reg  sat_reg;
   always @(posedge clk) begin
     sat_a_reg <= scalar_saturated;
     sat_b_reg <= sat_a_reg;

@@ -4,8 +4,9 @@
 
 // Each component is held as a 32-bit low slice, a 16-bit high slice and the
 // carry out of the low slice that the high slice has not taken yet. The
-// overflow of the exact 48-bit sum is still found in the cycle of the add, so
-// the sticky flags follow every partial sum in list order.
+// overflow of the exact 48-bit sum is found in the cycle of the add and joins
+// the sticky flag a cycle later, so the flags follow every partial sum in list
+// order.
 module vmd_pipe_isum (
     clk,
     rst_n,
@@ -120,26 +121,35 @@ module vmd_pipe_isum (
         ) < $signed(
             HI_MIN_LESS1
         );
-        wire wrapped = low_sum[S] ? over_carry1 : over_carry0;
+        // Both overflow terms are registered, and the registered low carry
+        // picks one in the next cycle. This keeps the 32-bit add off the flag
+        // path. The i total reads the pending term beside the flag.
+        reg over_carry0_reg;
+        reg over_carry1_reg;
+        wire over_pending = carry_reg ? over_carry1_reg : over_carry0_reg;
 
         always @(posedge clk) begin
           if (!rst_n) begin
-            low_reg   <= {S{1'b0}};
-            high_reg  <= {HI_W{1'b0}};
-            carry_reg <= 1'b0;
-            flag_reg  <= 1'b0;
+            low_reg         <= {S{1'b0}};
+            high_reg        <= {HI_W{1'b0}};
+            carry_reg       <= 1'b0;
+            over_carry0_reg <= 1'b0;
+            over_carry1_reg <= 1'b0;
+            flag_reg        <= 1'b0;
           end else begin
-            low_reg   <= low_sum[S-1:0];
-            high_reg  <= high_sum[HI_W-1:0];
-            carry_reg <= low_sum[S];
-            flag_reg  <= base_flag || (add && (wrapped || saturated[a]));
+            low_reg         <= low_sum[S-1:0];
+            high_reg        <= high_sum[HI_W-1:0];
+            carry_reg       <= low_sum[S];
+            over_carry0_reg <= add && (over_carry0 || saturated[a]);
+            over_carry1_reg <= add && (over_carry1 || saturated[a]);
+            flag_reg        <= base_flag || (!restart_reg[t] && over_pending);
           end
         end
 
         assign total[(3*t+a)*FORCE_W+:FORCE_W] = {
           high_reg + {{(HI_W - 1) {1'b0}}, carry_reg}, low_reg
         };
-        assign total_flags[3*t+a] = flag_reg;
+        assign total_flags[3*t+a] = flag_reg || over_pending;
       end
     end
   endgenerate

@@ -34,22 +34,23 @@ module vmd_pipe_kmul (
   // ==========================================================================
   // The unsigned product is corrected by 2^32 times (a31 b + b31 a), the
   // difference between the signed and the unsigned readings of the operands.
-  wire [W-1:0] corr_value = value[W-1] ? coef : {W{1'b0}};
-  wire [W-1:0] corr_coef = coef[W-1] ? value : {W{1'b0}};
-
+  // Both terms are subtracted in the next stage, so that no add follows the
+  // operand fan-out here.
   reg [W-1:0] pp_hh_reg;
   reg [W-1:0] pp_hl_reg;
   reg [W-1:0] pp_lh_reg;
   reg [W-1:0] pp_ll_reg;
-  reg [W-1:0] corr_reg;
+  reg [W-1:0] corr_value_reg;
+  reg [W-1:0] corr_coef_reg;
   reg [SHIFT_W-1:0] shift_a_reg;
   always @(posedge clk) begin
-    pp_hh_reg   <= value[W-1:H] * coef[W-1:H];
-    pp_hl_reg   <= value[W-1:H] * coef[H-1:0];
-    pp_lh_reg   <= value[H-1:0] * coef[W-1:H];
-    pp_ll_reg   <= value[H-1:0] * coef[H-1:0];
-    corr_reg    <= corr_value + corr_coef;
-    shift_a_reg <= shift;
+    pp_hh_reg      <= value[W-1:H] * coef[W-1:H];
+    pp_hl_reg      <= value[W-1:H] * coef[H-1:0];
+    pp_lh_reg      <= value[H-1:0] * coef[W-1:H];
+    pp_ll_reg      <= value[H-1:0] * coef[H-1:0];
+    corr_value_reg <= value[W-1] ? coef : {W{1'b0}};
+    corr_coef_reg  <= coef[W-1] ? value : {W{1'b0}};
+    shift_a_reg    <= shift;
   end
 
   // Middle column and corrected upper word
@@ -59,7 +60,7 @@ module vmd_pipe_kmul (
   reg [SHIFT_W-1:0] shift_b_reg;
   always @(posedge clk) begin
     mid_reg     <= {1'b0, pp_hl_reg} + {1'b0, pp_lh_reg};
-    upper_reg   <= pp_hh_reg - corr_reg;
+    upper_reg   <= pp_hh_reg - corr_value_reg - corr_coef_reg;
     low_reg     <= pp_ll_reg;
     shift_b_reg <= shift_a_reg;
   end

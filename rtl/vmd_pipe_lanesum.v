@@ -6,13 +6,15 @@
 // inputs, and energy = sat_64(sum of the three lane energies), four cycles
 // after them. The sums run in 32-bit slices, each one a cycle behind
 // the slice below it. scalar_saturated comes with scalar and is set when a
-// lane limit or the limit of the sum acted.
+// lane limit or the limit of the sum acted. scalar_ones holds the lower bits of
+// scalar, inverted when scalar is negative.
 module vmd_pipe_lanesum (
     clk,
     lane_force,
     lane_saturated,
     lane_energy,
     scalar,
+    scalar_ones,
     scalar_saturated,
     energy
 );
@@ -24,6 +26,7 @@ module vmd_pipe_lanesum (
   input wire [2:0] lane_saturated;
   input wire [3*ENERGY_W-1:0] lane_energy;
   output wire [SCALAR_W-1:0] scalar;
+  output wire [SCALAR_W-2:0] scalar_ones;
   output wire scalar_saturated;
   output wire [ENERGY_W-1:0] energy;
 
@@ -72,15 +75,20 @@ module vmd_pipe_lanesum (
       {{(SUM_TOP_W - 1) {1'b0}}, force_b_low_reg[S]};
   wire force_in_range = (&force_b_top[SUM_TOP_W-1:SF_TOP_W-1]) ||
       !(|force_b_top[SUM_TOP_W-1:SF_TOP_W-1]);
+  wire force_sign = force_b_top[SUM_TOP_W-1];
+  wire [SCALAR_W-1:0] force_limited = force_in_range ?
+      {force_b_top[SF_TOP_W-1:0], force_b_low_reg[S-1:0]} :
+      {force_sign, {(SCALAR_W - 1) {!force_sign}}};
+
+  // The one's complement of a negative scalar is also registered here, so the
+  // force products do not wait for the sign to fan out.
   reg [SCALAR_W-1:0] scalar_reg;
+  reg [SCALAR_W-2:0] scalar_ones_reg;
   reg scalar_sat_reg;
   always @(posedge clk) begin
-    scalar_sat_reg <= lane_sat_b_reg || !force_in_range;
-    if (force_in_range) begin
-      scalar_reg <= {force_b_top[SF_TOP_W-1:0], force_b_low_reg[S-1:0]};
-    end else begin
-      scalar_reg <= {force_b_top[SUM_TOP_W-1], {(SCALAR_W - 1) {!force_b_top[SUM_TOP_W-1]}}};
-    end
+    scalar_sat_reg  <= lane_sat_b_reg || !force_in_range;
+    scalar_reg      <= force_limited;
+    scalar_ones_reg <= force_limited[SCALAR_W-2:0] ^ {(SCALAR_W - 1) {force_sign}};
   end
 
   // ==========================================================================
@@ -139,6 +147,7 @@ module vmd_pipe_lanesum (
   end
 
   assign scalar           = scalar_reg;
+  assign scalar_ones      = scalar_ones_reg;
   assign scalar_saturated = scalar_sat_reg;
   assign energy           = energy_reg;
 

@@ -286,9 +286,11 @@ the same cycle.
 A pipeline takes ``issue_valid``, ``issue_meta`` and ``atom_rec`` in the same
 cycle. An i entry loads the i register selected by the list tag with the
 record's position, type and charge and the atom index, and produces no
-contribution. A j entry reads the position, type, charge and index of the i
-register of its list tag in that first stage and carries them with it. A bubble
-produces no j contribution and closes the list of its tag.
+contribution. A j entry takes the position, type, charge and index of the i
+register of its list tag into the first stage and carries them with it. The i
+register is selected from ``issue_meta`` as the entry is registered, and an i
+entry of the same tag that is still in the first stage is forwarded from its
+record. A bubble produces no j contribution and closes the list of its tag.
 
 8.2 Stages
 ----------
@@ -299,6 +301,46 @@ built from parallel 16x16 partial products summed over the following stages.
 The kernel lanes read their slot RAMs with the segment index and the type
 table with ``(min, max)`` of the two types. The latency from input to
 ``j_valid`` is exactly ``PIPE_LAT`` cycles for every entry.
+
+Stage k holds what its registers captured k cycles after the input cycle. The
+stages are given in the following table.
+
+.. table:: Force pipeline stages
+
+   ========  ===============================================================
+   Stages    Work
+   ========  ===============================================================
+   1         input registers, i register of the list tag, run register set
+   2         modular difference
+   3 to 6    scaling by the box length, distance at stage 6
+   7 to 11   squares and the r-squared sum
+   12, 13    cutoff and floor compares, segment and Horner variable
+   14, 15    slot RAM read
+   16 to 24  three Horner steps of three stages in each lane
+   20 to 24  type table read, from ``(min, max)`` of the types
+   23, 24    ``qi x qj``
+   25 to 28  lane products with C6, C12 and ``qi x qj``, shifted and limited
+   29 to 32  lane sums, force scalar at stage 31 and energy at stage 32
+   32 to 37  force components at stage 35, negated j force at stage 37
+   36 to 39  virial products
+   39, 40    local i sums, i total pushed at stage 40
+   ========  ===============================================================
+
+A Horner step forms the two 16x16 partial products of ``h x t`` beside the
+coefficient in its first stage. Its second stage adds the lower halves of the
+three terms, keeping a carry of up to 2, and the upper halves without that
+carry, and its third stage adds the carry into the upper half, so no stage of
+the step holds a 32-bit add. In a lane product the two sign corrections of the
+signed operands are registered apart and subtracted from the upper partial
+product in the second stage. The lane sum registers the force scalar beside its
+lower bits inverted for a negative scalar, so the force products start from a
+register and not from the fan-out of the sign.
+
+The overflow test of a local i sum depends on the carry out of the 32-bit low
+slice. Both outcomes are registered, and the registered carry picks one in the
+next cycle, where it joins the sticky flag. The i total reads the flag together
+with that pending term, so the flags of a pushed sum still cover its last
+contribution.
 
 8.3 Outputs
 -----------

@@ -8,6 +8,7 @@ module vmd_pipe_lanesum_chk (
     lane_saturated,
     lane_energy,
     scalar,
+    scalar_ones,
     scalar_saturated,
     energy
 );
@@ -22,6 +23,7 @@ module vmd_pipe_lanesum_chk (
   input logic [2:0] lane_saturated;
   input logic [3*ENERGY_W-1:0] lane_energy;
   input logic [SCALAR_W-1:0] scalar;
+  input logic [SCALAR_W-2:0] scalar_ones;
   input logic scalar_saturated;
   input logic [ENERGY_W-1:0] energy;
 
@@ -95,6 +97,9 @@ module vmd_pipe_lanesum_chk (
   a_scalar_saturated :
   assert property (age >= SCALAR_LAT && force_known_q[SCALAR_LAT-1] === 1'b1 |->
                    scalar_saturated == scalar_sat_q[SCALAR_LAT-1]);
+  a_scalar_ones :
+  assert property (age >= SCALAR_LAT && force_known_q[SCALAR_LAT-1] === 1'b1 |->
+                   scalar_ones == (scalar[SCALAR_W-2:0] ^ {(SCALAR_W - 1) {scalar[SCALAR_W-1]}}));
   a_energy :
   assert property (age >= ENERGY_LAT && energy_known_q[ENERGY_LAT-1] === 1'b1 |->
                    energy == energy_q[ENERGY_LAT-1]);

@@ -5,7 +5,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from test_prim_ram_1rw import IDLE, Bench, check_mapping, start_clock
+from test_prim_ram_1rw import FOUR_STATE, IDLE, Bench, check_mapping, start_clock
 
 # Instances of tb_prim_ram_1r1w
 SHAPES_1R1W = [
@@ -98,7 +98,7 @@ async def run_1r1w(dut, macros):
     for k, model in enumerate(bench.models):
         assert model.collisions > 50, f"ram {k}: only {model.collisions} collisions"
         assert model.checked > 2000, f"ram {k}: only {model.checked} checked cycles"
-        assert model.idle_checked > 1000, f"ram {k}: only {model.idle_checked} idle cycles"
+        assert model.idle_checked > 1000 or not FOUR_STATE, f"ram {k}: only {model.idle_checked} idle cycles"
 
 
 @cocotb.test()

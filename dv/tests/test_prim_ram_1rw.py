@@ -77,8 +77,10 @@ def check_mapping(dut, shapes, macros):
 
 
 # Read data is defined only in the cycle after a read, and both mappings show
-# every other cycle as unknown.
+# every other cycle as unknown. Verilator has no unknown value, so that is
+# checked on four-state simulators only.
 IDLE = "idle"
+FOUR_STATE = not cocotb.SIM_NAME.lower().startswith("verilator")
 
 
 class RamModel:
@@ -109,6 +111,8 @@ class Bench:
             if model.read_value is None:
                 continue
             if model.read_value == IDLE:
+                if not FOUR_STATE:
+                    continue
                 text = bits_text(bits, k, model.width, self.slot)
                 assert set(text.lower()) == {"x"}, (
                     f"cycle {self.cycle} ram {k} ({model.depth}x{model.width}): "
@@ -207,7 +211,7 @@ async def run_1rw(dut, macros):
             await bench.cycle_once(bench.random_ops(read_rate, write_rate, hot))
     for k, model in enumerate(bench.models):
         assert model.checked > 2000, f"ram {k}: only {model.checked} checked cycles"
-        assert model.idle_checked > 1000, f"ram {k}: only {model.idle_checked} idle cycles"
+        assert model.idle_checked > 1000 or not FOUR_STATE, f"ram {k}: only {model.idle_checked} idle cycles"
 
 
 @cocotb.test()

@@ -53,9 +53,13 @@ module vmd_jfifo (
   wire [COL_W-1:0] head_col = head_reg[COL_W-1:0];
   wire [ROW_IDX_W-1:0] head_row = head_reg[PTR_W-1:COL_W];
   wire [ROW_IDX_W-1:0] tail_row = tail_reg[PTR_W-1:COL_W];
-  wire [JFIFO_CNT_W-1:0] write_step = wr_valid ? {{(JFIFO_CNT_W - WR_CNT_W) {1'b0}}, wr_count} :
-      {JFIFO_CNT_W{1'b0}};
+  wire [JFIFO_CNT_W-1:0] write_step = {{(JFIFO_CNT_W - WR_CNT_W) {1'b0}}, wr_count};
   wire [JFIFO_CNT_W-1:0] pop_step = {{(JFIFO_CNT_W - POP_W) {1'b0}}, pop};
+
+  // The pop arrives late from the scheduler and the write valid late from
+  // the list checks, so both counts are formed and the write only selects.
+  wire [JFIFO_CNT_W-1:0] count_popped = count_reg - pop_step;
+  wire [JFIFO_CNT_W-1:0] count_written = count_popped + write_step;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -64,8 +68,10 @@ module vmd_jfifo (
       count_reg <= {JFIFO_CNT_W{1'b0}};
     end else begin
       head_reg  <= head_reg + pop_step[PTR_W-1:0];
-      tail_reg  <= tail_reg + write_step[PTR_W-1:0];
-      count_reg <= count_reg + write_step - pop_step;
+      count_reg <= wr_valid ? count_written : count_popped;
+      if (wr_valid) begin
+        tail_reg <= tail_reg + write_step[PTR_W-1:0];
+      end
     end
   end
 
@@ -120,7 +126,6 @@ module vmd_jfifo (
   reg     [WINDOW*ENT_W-1:0] head_out_next;
   reg     [WINDOW*ENT_W-1:0] head_out_reg;
   reg     [       COL_W-1:0] pick;
-  reg     [       POP_W-1:0] slot;
   integer                    k;
 
   always @(*) begin
@@ -128,9 +133,15 @@ module vmd_jfifo (
       pick                  = head_col + k[COL_W-1:0];
       ahead[k*ENT_W+:ENT_W] = col_data[pick*ENT_W+:ENT_W];
     end
-    for (k = 0; k < WINDOW; k = k + 1) begin
-      slot                          = k[POP_W-1:0] + pop;
-      head_out_next[k*ENT_W+:ENT_W] = ahead[slot*ENT_W+:ENT_W];
+  end
+
+  // The pop arrives late, so it is the last select, one AND-OR over the
+  // WINDOW + 1 possible starts
+  always @(*) begin
+    head_out_next = {(WINDOW * ENT_W) {1'b0}};
+    for (k = 0; k <= WINDOW; k = k + 1) begin
+      head_out_next = head_out_next |
+          ({(WINDOW * ENT_W) {pop == k[POP_W-1:0]}} & ahead[k*ENT_W+:WINDOW*ENT_W]);
     end
   end
 

@@ -22,7 +22,6 @@ module vmd_list_streamer_deal (
   `include "vmd_defs.vh"
 
   localparam PIPE_IDX_W = (NUM_PIPES > 1) ? $clog2(NUM_PIPES) : 1;
-  localparam LEAVES = 1 << PIPE_IDX_W;
   localparam WR_CNT_W = $clog2(JFIFO_WR_MAX + 1);
   localparam [JFIFO_CNT_W-1:0] ROOM_LIMIT = JFIFO_DEPTH - JFIFO_WR_MAX;
 
@@ -50,19 +49,32 @@ module vmd_list_streamer_deal (
   // it, so that the next list sees the segment dealt one cycle earlier. Pops
   // of the same cycle are left out of the choice and the room test.
   reg     [NUM_PIPES*JFIFO_CNT_W-1:0] claim_reg;
+  reg     [NUM_PIPES*JFIFO_CNT_W-1:0] claim_next;
   reg     [            NUM_PIPES-1:0] parity_reg;
+  reg     [          JFIFO_CNT_W-1:0] claim_popped;
+  reg     [            NUM_PIPES-1:0] write_match;
   integer                             p;
+
+  // The pops come from the scheduler late in the cycle, and the dealt pipe
+  // comes from the compare below. Both sums are formed ahead of the choice,
+  // so that each of them only selects at the end.
+  always @(*) begin
+    for (p = 0; p < NUM_PIPES; p = p + 1) begin
+      claim_popped = claim_reg[p*JFIFO_CNT_W+:JFIFO_CNT_W] -
+          {{(JFIFO_CNT_W - POP_W) {1'b0}}, fifo_pop[p*POP_W+:POP_W]};
+      write_match[p] = write_valid && (write_pipe == p[PIPE_IDX_W-1:0]);
+      claim_next[p*JFIFO_CNT_W+:JFIFO_CNT_W] = write_match[p] ?
+          claim_popped + {{(JFIFO_CNT_W - WR_CNT_W) {1'b0}}, write_count} : claim_popped;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || drain) begin
       claim_reg  <= {(NUM_PIPES * JFIFO_CNT_W) {1'b0}};
       parity_reg <= {NUM_PIPES{1'b0}};
     end else begin
+      claim_reg <= claim_next;
       for (p = 0; p < NUM_PIPES; p = p + 1) begin
-        claim_reg[p*JFIFO_CNT_W+:JFIFO_CNT_W] <= claim_reg[p*JFIFO_CNT_W+:JFIFO_CNT_W] -
-            {{(JFIFO_CNT_W - POP_W) {1'b0}}, fifo_pop[p*POP_W+:POP_W]} +
-            ((write_valid && write_pipe == p[PIPE_IDX_W-1:0]) ?
-             {{(JFIFO_CNT_W - WR_CNT_W) {1'b0}}, write_count} : {JFIFO_CNT_W{1'b0}});
         if (deal_valid && write_pipe == p[PIPE_IDX_W-1:0]) begin
           parity_reg[p] <= !parity_reg[p];
         end
@@ -81,35 +93,46 @@ module vmd_list_streamer_deal (
   // ==========================================================================
   // Fewest claimed entries, lowest index on a tie
   // ==========================================================================
-  // Heap-ordered compare tree: node n has children 2n+1 and 2n+2, leaves hold
-  // the pipelines in index order, and the left child wins a tie. Missing
-  // pipelines of a partial tree carry a full claim.
-  reg     [JFIFO_CNT_W-1:0] node_claim[0:2*LEAVES-2];
-  reg     [ PIPE_IDX_W-1:0] node_pipe [0:2*LEAVES-2];
-  integer                   n;
+  // Every pair of claims is compared at once, and a pipeline wins when it
+  // beats every other one. One compare and a wide AND are much shorter than
+  // a tree of compares and selects.
+  reg     [NUM_PIPES*NUM_PIPES-1:0] beats;
+  reg     [          NUM_PIPES-1:0] wins;
+  reg     [         PIPE_IDX_W-1:0] best_index;
+  integer                           q;
 
+  // Entry p*NUM_PIPES+q, for p below q, is set when p wins against q
   always @(*) begin
-    for (n = 0; n < LEAVES; n = n + 1) begin
-      node_pipe[LEAVES-1+n] = n[PIPE_IDX_W-1:0];
-      if (n < NUM_PIPES) begin
-        node_claim[LEAVES-1+n] = claim_reg[n*JFIFO_CNT_W+:JFIFO_CNT_W];
-      end else begin
-        node_claim[LEAVES-1+n] = {JFIFO_CNT_W{1'b1}};
+    beats = {(NUM_PIPES * NUM_PIPES) {1'b0}};
+    for (p = 0; p < NUM_PIPES; p = p + 1) begin
+      for (q = p + 1; q < NUM_PIPES; q = q + 1) begin
+        beats[p*NUM_PIPES+q] = claim_reg[p*JFIFO_CNT_W+:JFIFO_CNT_W] <=
+            claim_reg[q*JFIFO_CNT_W+:JFIFO_CNT_W];
       end
     end
-    for (n = LEAVES - 2; n >= 0; n = n - 1) begin
-      if (node_claim[2*n+1] <= node_claim[2*n+2]) begin
-        node_claim[n] = node_claim[2*n+1];
-        node_pipe[n]  = node_pipe[2*n+1];
-      end else begin
-        node_claim[n] = node_claim[2*n+2];
-        node_pipe[n]  = node_pipe[2*n+2];
+    for (p = 0; p < NUM_PIPES; p = p + 1) begin
+      wins[p] = 1'b1;
+      for (q = 0; q < NUM_PIPES; q = q + 1) begin
+        if (q < p) begin
+          wins[p] = wins[p] && !beats[q*NUM_PIPES+p];
+        end else if (q > p) begin
+          wins[p] = wins[p] && beats[p*NUM_PIPES+q];
+        end
       end
     end
   end
 
-  assign best_pipe = node_pipe[0];
-  assign best_room = node_claim[0] <= ROOM_LIMIT;
-  assign best_ltag = parity_reg[best_pipe];
+  always @(*) begin
+    best_index = {PIPE_IDX_W{1'b0}};
+    for (p = 0; p < NUM_PIPES; p = p + 1) begin
+      if (wins[p]) begin
+        best_index = best_index | p[PIPE_IDX_W-1:0];
+      end
+    end
+  end
+
+  assign best_pipe = best_index;
+  assign best_room = |(wins & room);
+  assign best_ltag = |(wins & parity_reg);
 
 endmodule

@@ -492,7 +492,8 @@ module vmd_gather_sched_fv (
     logic [NUM_BANKS-1:0] head_prev_reg;
     logic [    ENT_W-1:0] entry_prev_reg;
 
-    assign head    = u_dut.pipe_head[p*NUM_BANKS+:NUM_BANKS];
+    // A drain masks the grants taken but not the requests
+    assign head    = u_dut.pipe_head[p*NUM_BANKS+:NUM_BANKS] & {NUM_BANKS{!drain}};
     assign accept  = u_dut.pipe_accept[p*NUM_BANKS+:NUM_BANKS];
     assign waiting = head != '0 && accept != head;
 

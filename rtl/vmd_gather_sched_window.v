@@ -121,15 +121,18 @@ module vmd_gather_sched_window (
   // ==========================================================================
   // Eligibility and requests
   // ==========================================================================
+  // Requests leave drain out, and a drain instead masks the grants taken.
+  // The drain comes from far away, and this keeps it off the allocation.
   wire first_i_tag = |(first_i & slot_tag);
   wire i_ready = resv_held_reg && (open_count_reg < OPEN_LIMIT) && !tag_open_reg[first_i_tag];
-  wire [WINDOW-1:0] eligible = drain ? {WINDOW{1'b0}} : (open_member | (first_i & {WINDOW{i_ready}}));
+  wire [WINDOW-1:0] ready = open_member | (first_i & {WINDOW{i_ready}});
+  wire [WINDOW-1:0] eligible = ready & {WINDOW{!drain}};
 
   always @(*) begin
     req_bank  = {NUM_BANKS{1'b0}};
     resv_bank = {NUM_BANKS{1'b0}};
     for (s = 0; s < WINDOW; s = s + 1) begin
-      if (eligible[s]) begin
+      if (ready[s]) begin
         req_bank = req_bank | onehot_reg[s*NUM_BANKS+:NUM_BANKS];
       end
       if (first_i[s] && !resv_held_reg && !drain) begin
@@ -138,8 +141,8 @@ module vmd_gather_sched_window (
     end
   end
 
-  // The oldest eligible entry is always slot 0, and it requests first.
-  assign head_bank = eligible[0] ? onehot_reg[0+:NUM_BANKS] : {NUM_BANKS{1'b0}};
+  // The oldest ready entry is always slot 0, and it requests first.
+  assign head_bank = ready[0] ? onehot_reg[0+:NUM_BANKS] : {NUM_BANKS{1'b0}};
 
   // ==========================================================================
   // Accept the oldest granted entry
@@ -148,8 +151,10 @@ module vmd_gather_sched_window (
   reg  [ ENT_W-1:0] accept_entry;
   reg  [WINDOW-1:0] shift;
 
-  wire [WINDOW-1:0] accept = granted & (~granted + 1'b1);
-  wire              accepted = |granted;
+  // The slots that move down are those at and above the accepted one, that
+  // is at and above any granted one, so the move needs no priority pick.
+  wire [WINDOW-1:0] accept = shift & ~{shift[WINDOW-2:0], 1'b0};
+  wire              accepted = shift[WINDOW-1];
 
   always @(*) begin
     for (s = 0; s < WINDOW; s = s + 1) begin
@@ -168,11 +173,10 @@ module vmd_gather_sched_window (
     end
   end
 
-  // Slots at and above the accepted one move down by one
   always @(*) begin
-    shift[0] = accept[0];
+    shift[0] = granted[0];
     for (s = 1; s < WINDOW; s = s + 1) begin
-      shift[s] = shift[s-1] || accept[s];
+      shift[s] = shift[s-1] || granted[s];
     end
   end
 
@@ -236,20 +240,36 @@ module vmd_gather_sched_window (
   // The pop count uses only the count at the start of the cycle, so that it
   // reaches the streamer early. A slot freed by this cycle's issue is filled
   // in the next cycle. Nothing is taken while in reset.
-  wire [COUNT_W-1:0] room = WINDOW_SIZE - count_reg;
-  wire [  COUNT_W-1:0] pop = (drain || !rst_n) ? {COUNT_W{1'b0}} :
-      ((fifo_count < {{(JFIFO_CNT_W - COUNT_W) {1'b0}}, room}) ? fifo_count[COUNT_W-1:0] : room);
+  // The free places are also held one-hot in a register that feeds nothing
+  // else, so that the pop is a few gates from the streamer's FIFO count and
+  // from a register of low fan-out. A binary copy would share its low bit
+  // with the count and be merged into it.
+  reg     [   WINDOW:0] room_reg;
+  reg     [   WINDOW:0] room_next;
+  reg     [COUNT_W-1:0] room;
+  reg                   fifo_short;
+  integer               r;
+
+  always @(*) begin
+    room       = {COUNT_W{1'b0}};
+    fifo_short = 1'b0;
+    for (r = 0; r <= WINDOW; r = r + 1) begin
+      if (room_reg[r]) begin
+        room       = room | r[COUNT_W-1:0];
+        fifo_short = fifo_short | (fifo_count < r[JFIFO_CNT_W-1:0]);
+      end
+    end
+  end
+
+  wire [COUNT_W-1:0] pop = (drain || !rst_n) ? {COUNT_W{1'b0}} :
+      (fifo_short ? fifo_count[COUNT_W-1:0] : room);
   wire [COUNT_W-1:0] count_after = count_reg - {{(COUNT_W - 1) {1'b0}}, accepted};
 
   reg [NUM_BANKS-1:0] head_onehot[0:WINDOW-1];
   reg [COUNT_W-1:0] fill_keep, fill_shift;
-  reg fill_keep_valid, fill_shift_valid;
-  reg [ENT_W-1:0] compact_entry;
-  reg [NUM_BANKS-1:0] compact_onehot;
-  reg compact_valid;
-  reg [ENT_W-1:0] fill_entry;
-  reg [NUM_BANKS-1:0] fill_onehot;
-  reg fill_valid;
+  reg [ENT_W-1:0] keep_entry, move_entry;
+  reg [NUM_BANKS-1:0] keep_onehot, move_onehot;
+  reg keep_valid, move_valid;
 
   assign fifo_pop = pop;
 
@@ -259,49 +279,42 @@ module vmd_gather_sched_window (
     end
   end
 
+  // Each slot is formed for no issue below it (keep) and for an issue at or
+  // below it (move) from registered state and the pop, and the shift only
+  // picks one of the two.
   always @(*) begin
     for (s = 0; s < WINDOW; s = s + 1) begin
-      // Compaction
-      if (shift[s] && s < WINDOW - 1) begin
-        compact_entry  = entry_reg[(s+1)*ENT_W+:ENT_W];
-        compact_onehot = onehot_reg[(s+1)*NUM_BANKS+:NUM_BANKS];
-        compact_valid  = valid_reg[s+1];
-      end else if (shift[s]) begin
-        compact_entry  = entry_reg[s*ENT_W+:ENT_W];
-        compact_onehot = onehot_reg[s*NUM_BANKS+:NUM_BANKS];
-        compact_valid  = 1'b0;
+      fill_keep  = s[COUNT_W-1:0] - count_reg;
+      fill_shift = fill_keep + 1'b1;
+
+      // Slot kept, or filled after the entries held
+      if (s[COUNT_W-1:0] < count_reg) begin
+        keep_entry  = entry_reg[s*ENT_W+:ENT_W];
+        keep_onehot = onehot_reg[s*NUM_BANKS+:NUM_BANKS];
+        keep_valid  = valid_reg[s];
       end else begin
-        compact_entry  = entry_reg[s*ENT_W+:ENT_W];
-        compact_onehot = onehot_reg[s*NUM_BANKS+:NUM_BANKS];
-        compact_valid  = valid_reg[s];
+        keep_entry  = fifo_head[fill_keep[POP_W-2:0]*ENT_W+:ENT_W];
+        keep_onehot = head_onehot[fill_keep[POP_W-2:0]];
+        keep_valid  = fill_keep < pop;
       end
 
-      // Refill candidates for no issue and for an issue
-      fill_keep        = s[COUNT_W-1:0] - count_reg;
-      fill_shift       = fill_keep + 1'b1;
-      fill_keep_valid  = (s[COUNT_W-1:0] >= count_reg) && (fill_keep < pop);
-      fill_shift_valid = (s[COUNT_W-1:0] + 1'b1 >= count_reg) && (fill_shift < pop);
-      if (accepted) begin
-        fill_entry  = fifo_head[fill_shift[POP_W-2:0]*ENT_W+:ENT_W];
-        fill_onehot = head_onehot[fill_shift[POP_W-2:0]];
-        fill_valid  = fill_shift_valid;
+      // Next slot moved down, or filled one place earlier
+      if (s < WINDOW - 1 && s[COUNT_W-1:0] + 1'b1 < count_reg) begin
+        move_entry  = entry_reg[(s+1)*ENT_W+:ENT_W];
+        move_onehot = onehot_reg[(s+1)*NUM_BANKS+:NUM_BANKS];
+        move_valid  = valid_reg[s+1];
       end else begin
-        fill_entry  = fifo_head[fill_keep[POP_W-2:0]*ENT_W+:ENT_W];
-        fill_onehot = head_onehot[fill_keep[POP_W-2:0]];
-        fill_valid  = fill_keep_valid;
+        move_entry  = fifo_head[fill_shift[POP_W-2:0]*ENT_W+:ENT_W];
+        move_onehot = head_onehot[fill_shift[POP_W-2:0]];
+        move_valid  = fill_shift < pop;
       end
 
-      if (s[COUNT_W-1:0] < count_after) begin
-        entry_next[s*ENT_W+:ENT_W]          = compact_entry;
-        onehot_next[s*NUM_BANKS+:NUM_BANKS] = compact_onehot;
-        valid_next[s]                       = compact_valid && !drain;
-      end else begin
-        entry_next[s*ENT_W+:ENT_W]          = fill_entry;
-        onehot_next[s*NUM_BANKS+:NUM_BANKS] = fill_onehot;
-        valid_next[s]                       = fill_valid && !drain;
-      end
+      entry_next[s*ENT_W+:ENT_W]          = shift[s] ? move_entry : keep_entry;
+      onehot_next[s*NUM_BANKS+:NUM_BANKS] = shift[s] ? move_onehot : keep_onehot;
+      valid_next[s]                       = (shift[s] ? move_valid : keep_valid) && !drain;
     end
     count_next = drain ? {COUNT_W{1'b0}} : count_after + pop;
+    room_next  = {{WINDOW{1'b0}}, 1'b1} << (WINDOW_SIZE - count_next);
   end
 
   // ==========================================================================
@@ -353,6 +366,7 @@ module vmd_gather_sched_window (
     if (!rst_n) begin
       valid_reg      <= {WINDOW{1'b0}};
       count_reg      <= {COUNT_W{1'b0}};
+      room_reg       <= {1'b1, {WINDOW{1'b0}}};
       tag_open_reg   <= 2'b00;
       last_seen_reg  <= 2'b00;
       first_tag_reg  <= 1'b0;
@@ -361,6 +375,7 @@ module vmd_gather_sched_window (
     end else begin
       valid_reg      <= valid_next;
       count_reg      <= count_next;
+      room_reg       <= room_next;
       tag_open_reg   <= tag_open_next;
       last_seen_reg  <= last_seen_next;
       first_tag_reg  <= first_tag_next;

@@ -92,7 +92,9 @@ module vmd_gather_sched_bank_chk #(
   a_accept_granted :
   assert property (accept |-> grant != 0);
   a_head_accepted :
-  assert property ((grant & req_head) != 0 |-> accept);
+  assert property ((grant & req_head) != 0 && !drain |-> accept);
+  a_drain_no_accept :
+  assert property (drain |-> !accept);
   a_read_is_accept :
   assert property (gather_valid == $past(accept));
 

@@ -111,7 +111,7 @@ module vmd_gather_sched_chk #(
   // Cycles in which a pipeline's eligible oldest entry was not taken
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PIPES; p++) begin
-      if (!rst_n || pipe_head[p*NUM_BANKS+:NUM_BANKS] == '0 ||
+      if (!rst_n || drain || pipe_head[p*NUM_BANKS+:NUM_BANKS] == '0 ||
           pipe_accept[p*NUM_BANKS+:NUM_BANKS] == pipe_head[p*NUM_BANKS+:NUM_BANKS]) begin
         head_wait[p] <= '0;
       end else begin

@@ -12,6 +12,7 @@ module vmd_gather_sched_window_chk #(
     fifo_head,
     fifo_pop,
     count_reg,
+    room_reg,
     valid_reg,
     entry_reg,
     onehot_reg,
@@ -52,6 +53,7 @@ module vmd_gather_sched_window_chk #(
   input logic [WINDOW*ENT_W-1:0] fifo_head;
   input logic [POP_W-1:0] fifo_pop;
   input logic [POP_W-1:0] count_reg;
+  input logic [WINDOW:0] room_reg;
   input logic [WINDOW-1:0] valid_reg;
   input logic [WINDOW*ENT_W-1:0] entry_reg;
   input logic [WINDOW*NUM_BANKS-1:0] onehot_reg;
@@ -230,6 +232,11 @@ module vmd_gather_sched_window_chk #(
   assert property (int'(fifo_pop) <= int'(fifo_count));
   a_pop_room :
   assert property (int'(fifo_pop) + int'(count_reg) <= WINDOW);
+  a_room_count :
+  assert property ($onehot(room_reg) && room_reg[WINDOW-int'(count_reg)]);
+  a_pop_fill :
+  assert property (drain || int'(fifo_pop) == ((int'(fifo_count) < WINDOW - int'(count_reg)) ?
+      int'(fifo_count) : WINDOW - int'(count_reg)));
   a_pop_drain :
   assert property (drain |-> fifo_pop == 0);
   a_drain_empties :
@@ -294,7 +301,7 @@ module vmd_gather_sched_window_chk #(
 
   // The eligible oldest entry is slot 0, and it stays so until it is taken
   a_head_first :
-  assert property (head_bank != 0 |-> eligible[0]);
+  assert property (head_bank != 0 && !drain |-> eligible[0]);
   a_head_oldest :
   assert property (eligible != 0 |-> eligible[0]);
   a_head_stays :

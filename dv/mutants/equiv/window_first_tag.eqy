@@ -15,8 +15,8 @@ prep -flatten -top drain_hold_window
 # during a drain, so the tag and accept logic around them is proved as one
 # piece. Left as match points, its nets would cut that state loose.
 [match drain_hold_window]
-gold-nomatch drain_held_reg,drain_seen,u_window.drain,u_window.first_tag_*,u_window.bubble*,u_window.tag_open_*,u_window.eligible,u_window.granted,u_window.accept*,u_window.i_issue,u_window.i_ready,u_window.list_end,u_window.shift
-gate-nomatch drain_held_reg,drain_seen,u_window.drain,u_window.first_tag_*,u_window.bubble*,u_window.tag_open_*,u_window.eligible,u_window.granted,u_window.accept*,u_window.i_issue,u_window.i_ready,u_window.list_end,u_window.shift
+gold-nomatch drain_held_reg,drain_seen,u_window.drain,u_window.first_tag_*,u_window.bubble*,u_window.tag_open_*,u_window.ready,u_window.eligible,u_window.granted,u_window.accept*,u_window.i_issue,u_window.i_ready,u_window.list_end,u_window.shift
+gate-nomatch drain_held_reg,drain_seen,u_window.drain,u_window.first_tag_*,u_window.bubble*,u_window.tag_open_*,u_window.ready,u_window.eligible,u_window.granted,u_window.accept*,u_window.i_issue,u_window.i_ready,u_window.list_end,u_window.shift
 
 [collect *]
 join *

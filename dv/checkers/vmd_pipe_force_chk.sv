@@ -5,6 +5,7 @@
 module vmd_pipe_force_chk (
     clk,
     scalar,
+    scalar_ones,
     scalar_saturated,
     distance,
     sign,
@@ -23,6 +24,7 @@ module vmd_pipe_force_chk (
 
   input logic clk;
   input logic [SCALAR_W-1:0] scalar;
+  input logic [SCALAR_W-2:0] scalar_ones;
   input logic scalar_saturated;
   input logic [3*D_W-1:0] distance;
   input logic [2:0] sign;
@@ -52,7 +54,10 @@ module vmd_pipe_force_chk (
   logic             known_q [FORCE_LAT];
   always @(posedge clk) begin
     expect_q[0] <= {mag_model, sat_model, neg_model};
-    known_q[0]  <= !$isunknown({scalar, scalar_saturated, distance, sign});
+    // The inverted scalar disagrees with the scalar only before the first
+    // clock of a random start. The lane sum checker asserts it otherwise.
+    known_q[0]  <= !$isunknown({scalar, scalar_ones, scalar_saturated, distance, sign}) &&
+        scalar_ones == (scalar[SCALAR_W-2:0] ^ {(SCALAR_W - 1) {scalar[SCALAR_W-1]}});
     for (int k = 1; k < FORCE_LAT; k++) begin
       expect_q[k] <= expect_q[k-1];
       known_q[k]  <= known_q[k-1];

@@ -35,6 +35,14 @@ set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
 # ----------------------------------------------------------------------------
+# Fan-out
+# ----------------------------------------------------------------------------
+# Nets are buffered to 16 loads at most. Without a limit, synthesis leaves
+# control nets of a hundred loads on one gate for layout to repair, and its
+# timing report is then far from what layout will see.
+set_max_fanout 16 [current_design]
+
+# ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
 # rst_n comes from the reset synchronizer of the chip, a register of the same

@@ -196,6 +196,9 @@ SYNTH_LEFS     = $(call platform_value,TECH_LEF) $(call platform_value,SC_LEF) \
                  $(foreach name,$(SYNTH_MACROS),$(SYNTH_PLATFORM)/lef/$(name).lef)
 SYNTH_DONT_USE = $(call platform_value,DONT_USE_CELLS)
 
+synth_platform_check = $(if $(wildcard $(SYNTH_PLATFORM)/config.mk),,\
+  $(error $(SYNTH_PLATFORM)/config.mk is missing, so FLOW_HOME must name the flow folder of OpenROAD-flow-scripts))
+
 # Units of vmd_top, the parameters of each build and those each unit takes
 SYNTH_UNITS := vmd_regs vmd_desc_engine vmd_dma vmd_list_streamer vmd_gather_sched \
                vmd_atom_store vmd_force_pipe vmd_scatter vmd_reduce
@@ -239,10 +242,12 @@ $(addprefix synth-units-,$(BUILDS)): synth-units-%:
 	exit $$status
 
 $(addprefix synth-run-,$(BUILDS)): synth-run-%:
+	$(synth_platform_check)
 	rm -rf $(call synth_dir,$*)
 	$(call synth_run,$(TOP_$*),$(LIST_$*),,$(call synth_dir,$*),$(SYNTH_UNITS),0)
 
 $(addprefix synth-run-,$(SYNTH_UNIT_NAMES)): synth-run-%:
+	$(synth_platform_check)
 	rm -rf $(call synth_dir,$*)
 	$(call synth_run,$(call unit_module,$*),$(LIST_$(call unit_build,$*)),$(call unit_params,$*),$(call synth_dir,$*),,1)
 

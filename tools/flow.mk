@@ -106,6 +106,6 @@ equiv_run = rm -rf $(4) && mkdir -p $(4)/in && \
 # ----------------------------------------------------------------------------
 # Gate-level simulation
 # ----------------------------------------------------------------------------
-# The cell models run without their timing, so the netlist starts from
-# unknown values with zero delays.
-sim_gate_options = -nospecify
+# Arguments: top, sources and plusargs. The cell models run without their
+# timing, so the netlist starts from unknown values with zero delays.
+sim_gates = poppy sim -nospecify $(2) --top $(1) --timescale $(SIM_TIMESCALE) $(3)

@@ -259,8 +259,8 @@ $(addprefix synth-run-,$(SYNTH_UNIT_NAMES)): synth-run-%:
 # half of its banks, which bounds the layout run and leaves every bank path
 # in place.
 PNR_DIR       := $(BUILD_DIR)/pnr
-PNR_UNITS     := vmd_reduce vmd_regs vmd_desc_engine vmd_atom_store vmd_gather_sched \
-                 vmd_list_streamer vmd_dma vmd_scatter vmd_force_pipe
+PNR_UNITS     := vmd_force_pipe vmd_list_streamer vmd_scatter vmd_dma vmd_atom_store \
+                 vmd_desc_engine vmd_gather_sched vmd_regs vmd_reduce
 PNR_JOBS      ?= 2
 EQUIV_BUDGET  ?= 3600
 
@@ -277,7 +277,7 @@ pnr:
 	status=0; \
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
 	$(PYTHON) pnr/check_layout.py --dir $(PNR_DIR) $(PNR_UNITS) || status=1; \
-	$(MAKE) --no-print-directory -k equiv || status=1; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) equiv || status=1; \
 	exit $$status
 
 # The layout sets VMD_RESET_TIMED because the placer buffers the reset net.
@@ -302,3 +302,30 @@ $(addprefix equiv-,$(PNR_UNITS)): equiv-%:
 	( $(call equiv_run,$*,$(PNR_DIR)/$*/synth,$(call pnr_routed,$*),$(PNR_DIR)/$*/equiv) ) || status=1; \
 	echo "equivalence $* $$([ $$status = 0 ] && echo proved || echo failed) in $$(( $$(date +%s) - start )) s"; \
 	exit $$status
+
+# The small build's netlist runs the gate-level testbench on the kit's cell
+# models and the macro models: reset from unknown values, then a short step
+# whose stored forces and trailer are compared with the model.
+GATES_DIR     := $(BUILD_DIR)/gates
+GATES_TIMEOUT ?= 7200
+GATES_CASE     = PYTHONPATH="$(abspath dv/model):$(abspath dv/tests)" $(VENV)/bin/python dv/tests/gates_case.py
+GATE_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SOURCES   = $(GATE_CELLS) $(abspath $(wildcard rtl/macros/*.v)) \
+                 $(abspath $(call synth_netlist,small)) $(abspath dv/tests/hdl/tb_gates.sv)
+
+.PHONY: gates
+gates: $(VENV_STAMP)
+	$(MAKE) --no-print-directory synth-run-small
+	rm -rf $(GATES_DIR)
+	mkdir -p $(GATES_DIR)
+	$(GATES_CASE) inputs $(GATES_DIR)
+	start=$$(date +%s); \
+	status=0; \
+	cd $(GATES_DIR); \
+	timeout --kill-after=10 $(GATES_TIMEOUT) \
+	  $(call sim_gates,tb_gates,$(GATE_SOURCES),+CASE_DIR=$(abspath $(GATES_DIR))) \
+	  > sim.log 2>&1 || status=$$?; \
+	echo "gate-level simulation: exit $$status after $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+	$(GATES_CASE) check $(GATES_DIR)

@@ -33,3 +33,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_dma_clients.v" -match "*'type_pairs'
 // ready and count are not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_dma_rd.v" -match "*'order_push_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_dma_rd.v" -match "*'order_count'*"
+
+// Descriptor engine
+// The load flag stays set until a load ends, also through a drain, and only
+// the bound checker reads it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_desc_engine.v" -match "*'load_active'*"

@@ -41,6 +41,7 @@ localparam AXI_CACHE_MODIFIABLE = 4'b0011;
 localparam READ_SLOTS      = 16;
 localparam SLOT_BEATS      = 16;
 localparam JOB_BEATS_W     = 24;
+localparam LIST_TAG_W      = 4;
 
 // ----------------------------------------------------------------------------
 // Descriptors

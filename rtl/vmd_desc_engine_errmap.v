@@ -18,17 +18,20 @@ module vmd_desc_engine_errmap (
     older_tag,
     start_tag,
     list_offset,
+    list_seq,
     run_index0,
     run_index1,
+    run_seq0,
+    run_seq1,
     exec_index,
     head_index,
-    second_index,
     err_pending,
     err_rank,
     mark_valid,
-    mark_second,
+    mark_offset,
     new_wins,
     new_at_once,
+    new_hold,
     new_cause,
     new_rank,
     new_index,
@@ -38,6 +41,7 @@ module vmd_desc_engine_errmap (
   `include "vmd_defs.vh"
 
   localparam QCNT_W = 4;
+  localparam QPTR_W = 3;
   localparam RANK_W = 3;
   localparam DMA_CLIENT_W = 3;
 
@@ -45,16 +49,15 @@ module vmd_desc_engine_errmap (
   localparam [DMA_CLIENT_W-1:0] CLIENT_LIST = 3'd1;
 
   // Error ranks order the descriptors that can fail: the older and the
-  // younger run in flight, then the queue from its head.
+  // younger run in flight, then the queue head.
   localparam [RANK_W-1:0] RANK_OLDER = 3'd0;
   localparam [RANK_W-1:0] RANK_YOUNGER = 3'd1;
   localparam [RANK_W-1:0] RANK_HEAD = 3'd2;
-  localparam [RANK_W-1:0] RANK_SECOND = 3'd3;
 
   input wire dma_err_valid;
   input wire dma_err_write;
   input wire [DMA_CLIENT_W-1:0] dma_err_client;
-  input wire dma_err_tag;
+  input wire [LIST_TAG_W-1:0] dma_err_tag;
   input wire list_err_valid;
   input wire [CAUSE_W-1:0] list_err_cause;
   input wire list_err_tag;
@@ -66,66 +69,81 @@ module vmd_desc_engine_errmap (
   input wire older_tag;
   input wire start_tag;
   input wire [QCNT_W-1:0] list_offset;
+  input wire [LIST_TAG_W-1:0] list_seq;
   input wire [RING_IDX_W-1:0] run_index0;
   input wire [RING_IDX_W-1:0] run_index1;
+  input wire [LIST_TAG_W-1:0] run_seq0;
+  input wire [LIST_TAG_W-1:0] run_seq1;
   input wire [RING_IDX_W-1:0] exec_index;
   input wire [RING_IDX_W-1:0] head_index;
-  input wire [RING_IDX_W-1:0] second_index;
   input wire err_pending;
   input wire [RANK_W-1:0] err_rank;
   output wire mark_valid;
-  output wire mark_second;
+  output wire [QPTR_W-1:0] mark_offset;
   output wire new_wins;
   output wire new_at_once;
+  output wire new_hold;
   output reg [CAUSE_W-1:0] new_cause;
   output reg [RANK_W-1:0] new_rank;
   output reg [RING_IDX_W-1:0] new_index;
   output reg new_tag;
 
-  // A list read fails for the oldest run with its tag whose list is still
-  // being read: a run in flight that has not issued everything, else the
-  // queue head or the entry after it, whose list jobs went out ahead.
+  // ==========================================================================
+  // Job of a failed list read
+  // ==========================================================================
+
+  // The tag is the list sequence number of the job's RUN_PAIRS. It names a
+  // run in flight that has not issued everything, or the queue entry that
+  // lies queue_back entries before the list cursor.
+  wire [LIST_TAG_W-1:0] queue_back = list_seq - dma_err_tag;
+  wire [QCNT_W-1:0] queue_pos = list_offset - queue_back;
+  wire queue_hit = (queue_back != {LIST_TAG_W{1'b0}}) && (queue_back <= list_offset);
+  wire run0_hit = inflight[0] && !issued[0] && (run_seq0 == dma_err_tag);
+  wire run1_hit = inflight[1] && !issued[1] && (run_seq1 == dma_err_tag);
+  wire head_race = queue_hit && (queue_pos == {QCNT_W{1'b0}}) && head_starting;
+
+  // ==========================================================================
+  // Failing descriptor and rank
+  // ==========================================================================
+
   reg dma_hit;
   reg dma_mark;
-  reg dma_mark_second;
+  reg dma_hold;
   reg [CAUSE_W-1:0] dma_cause;
   reg [RANK_W-1:0] dma_rank;
   reg [RING_IDX_W-1:0] dma_index;
+  reg dma_tag;
   reg list_hit;
   reg [RANK_W-1:0] list_rank;
   reg [RING_IDX_W-1:0] list_index;
   reg new_err;
-
-  wire dma_run_hit = inflight[dma_err_tag] && !issued[dma_err_tag];
-  wire [RANK_W-1:0] dma_run_rank = (dma_err_tag == older_tag) ? RANK_OLDER : RANK_YOUNGER;
-  wire head_list_out = (list_offset != {QCNT_W{1'b0}});
-  wire second_list_out = (list_offset > {{(QCNT_W - 2) {1'b0}}, 2'd1});
+  reg new_list;
 
   always @(*) begin
-    dma_hit         = dma_err_valid && err_live;
-    dma_mark        = 1'b0;
-    dma_mark_second = 1'b0;
-    dma_cause       = dma_err_write ? CAUSE_AXI_WRITE : CAUSE_AXI_READ;
-    dma_rank        = RANK_OLDER;
-    dma_index       = exec_index;
+    dma_hit   = dma_err_valid && err_live;
+    dma_mark  = 1'b0;
+    dma_hold  = 1'b0;
+    dma_cause = dma_err_write ? CAUSE_AXI_WRITE : CAUSE_AXI_READ;
+    dma_rank  = RANK_OLDER;
+    dma_index = exec_index;
+    dma_tag   = 1'b0;
     if (!dma_err_write && dma_err_client == CLIENT_DESC) begin
       dma_hit = 1'b0;
     end else if (!dma_err_write && dma_err_client == CLIENT_LIST) begin
-      if (dma_run_hit) begin
-        dma_rank  = dma_run_rank;
-        dma_index = dma_err_tag ? run_index1 : run_index0;
-      end else if (head_list_out && start_tag == dma_err_tag) begin
-        dma_rank  = RANK_HEAD;
-        dma_index = head_index;
-        dma_mark  = 1'b1;
-      end else if (second_list_out) begin
-        dma_rank        = RANK_SECOND;
-        dma_index       = second_index;
-        dma_mark        = 1'b1;
-        dma_mark_second = 1'b1;
-      end else begin
-        dma_rank  = RANK_OLDER;
-        dma_index = head_index;
+      dma_index = head_index;
+      if (run0_hit || run1_hit) begin
+        dma_tag   = run1_hit;
+        dma_rank  = (run1_hit == older_tag) ? RANK_OLDER : RANK_YOUNGER;
+        dma_index = run1_hit ? run_index1 : run_index0;
+      end else if (head_race) begin
+        // The head run is being started and will be the younger run in
+        // flight if another one is. Its start completes first.
+        dma_tag  = start_tag;
+        dma_rank = inflight[!start_tag] ? RANK_YOUNGER : RANK_OLDER;
+        dma_hold = 1'b1;
+      end else if (queue_hit) begin
+        dma_rank = RANK_HEAD;
+        dma_mark = 1'b1;
       end
     end
   end
@@ -141,23 +159,24 @@ module vmd_desc_engine_errmap (
   end
 
   // A failed list job of a run not yet started marks its queue entry, and
-  // the error is raised in ring order when the entry reaches the head.
-  // Only while the head run is being started does it stop at once.
-  wire mark_race = dma_mark && !dma_mark_second && head_starting;
-  wire mark_now = dma_hit && dma_mark && running && !mark_race;
-  wire dma_now = dma_hit && !mark_now;
+  // the error is raised in ring order when the entry reaches the head. While
+  // the engine is stopping, an earlier descriptor has failed already and the
+  // error is dropped.
+  wire dma_now = dma_hit && !dma_mark;
 
-  assign mark_valid  = mark_now;
-  assign mark_second = dma_mark_second;
+  assign mark_valid  = dma_hit && dma_mark && running;
+  assign mark_offset = queue_pos[QPTR_W-1:0];
 
   always @(*) begin
     new_err   = 1'b0;
+    new_list  = 1'b0;
     new_cause = dma_cause;
     new_rank  = dma_rank;
     new_index = dma_index;
-    new_tag   = dma_err_tag;
+    new_tag   = dma_tag;
     if (list_hit && (!dma_now || list_rank < dma_rank)) begin
       new_err   = 1'b1;
+      new_list  = 1'b1;
       new_cause = list_err_cause;
       new_rank  = list_rank;
       new_index = list_index;
@@ -168,9 +187,10 @@ module vmd_desc_engine_errmap (
   end
 
   assign new_wins = new_err && (!err_pending || new_rank < err_rank);
+  assign new_hold = dma_now && dma_hold && !new_list;
 
-  // The oldest descriptor in flight, or the head run caught in its start,
-  // stops at once. A younger failure first lets the older work finish, so
-  // that the older work's own errors come first and its effect is complete.
-  assign new_at_once = (new_rank == RANK_OLDER) || (dma_now && mark_race);
+  // The oldest descriptor in flight stops at once. A younger failure first
+  // lets the older work finish, so that the older work's own errors come
+  // first and its effect is complete.
+  assign new_at_once = (new_rank == RANK_OLDER) && !new_hold;
 endmodule

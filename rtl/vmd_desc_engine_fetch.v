@@ -26,7 +26,7 @@ module vmd_desc_engine_fetch (
     fetch_err,
     pop,
     mark_valid,
-    mark_second,
+    mark_offset,
     list_offset,
     queue_count,
     head_kind,
@@ -40,7 +40,6 @@ module vmd_desc_engine_fetch (
     head_npairs,
     head_cause,
     head_index,
-    second_index,
     list_kind,
     list_cause,
     list_addr,
@@ -105,7 +104,7 @@ module vmd_desc_engine_fetch (
   input wire fetch_err;
   input wire pop;
   input wire mark_valid;
-  input wire mark_second;
+  input wire [QPTR_W-1:0] mark_offset;
   // The cursor never reaches offset 8, which names no entry.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [QCNT_W-1:0] list_offset;
@@ -122,7 +121,6 @@ module vmd_desc_engine_fetch (
   output wire [DESC_NPAIRS_W-1:0] head_npairs;
   output wire [CAUSE_W-1:0] head_cause;
   output wire [RING_IDX_W-1:0] head_index;
-  output wire [RING_IDX_W-1:0] second_index;
   output wire [KIND_W-1:0] list_kind;
   output wire [CAUSE_W-1:0] list_cause;
   output wire [ADDR_W-1:0] list_addr;
@@ -439,7 +437,7 @@ module vmd_desc_engine_fetch (
   wire push1 = d1_valid_reg[0] && d1_valid_reg[1];
   wire [ENTRY_W-1:0] first_entry = d1_valid_reg[0] ? push_entry[0+:ENTRY_W] :
       push_entry[ENTRY_W+:ENTRY_W];
-  wire [QPTR_W-1:0] mark_ptr = rd_ptr_reg + {{(QPTR_W - 1) {1'b0}}, mark_second};
+  wire [QPTR_W-1:0] mark_ptr = rd_ptr_reg + mark_offset;
   wire [QCNT_W-1:0] push_count = {{(QCNT_W - 1) {1'b0}}, push0} + {{(QCNT_W - 1) {1'b0}}, push1};
 
   always @(posedge clk) begin
@@ -468,25 +466,23 @@ module vmd_desc_engine_fetch (
   end
 
   wire [ENTRY_W-1:0] head = entry_reg[rd_ptr_reg];
-  wire [ QPTR_W-1:0] second_ptr = rd_ptr_reg + 1'b1;
   wire [ QPTR_W-1:0] cursor_ptr = rd_ptr_reg + list_offset[QPTR_W-1:0];
 
-  assign queue_count  = count_reg;
-  assign head_kind    = head[E_KIND_LSB+:KIND_W];
-  assign head_irq     = head[E_IRQ_BIT];
-  assign head_clear   = head[E_CLEAR_BIT];
-  assign head_energy  = head[E_ENERGY_BIT];
-  assign head_virial  = head[E_VIRIAL_BIT];
-  assign head_arg     = head[E_ARG_LSB+:DESC_ARG_W];
-  assign head_count   = head[E_COUNT_LSB+:DESC_COUNT_W];
-  assign head_addr    = {head[E_ADDR_LSB+:ADDR_HI_W], {BEAT_BYTES_LOG2{1'b0}}};
-  assign head_npairs  = head[E_NPAIRS_LSB+:DESC_NPAIRS_W];
-  assign head_cause   = head[E_CAUSE_LSB+:CAUSE_W];
-  assign head_index   = head[E_INDEX_LSB+:RING_IDX_W];
-  assign second_index = entry_reg[second_ptr][E_INDEX_LSB+:RING_IDX_W];
-  assign list_kind    = entry_reg[cursor_ptr][E_KIND_LSB+:KIND_W];
-  assign list_cause   = entry_reg[cursor_ptr][E_CAUSE_LSB+:CAUSE_W];
-  assign list_addr    = {entry_reg[cursor_ptr][E_ADDR_LSB+:ADDR_HI_W], {BEAT_BYTES_LOG2{1'b0}}};
-  assign list_beats   = entry_reg[cursor_ptr][E_BEATS_LSB+:LIST_BEATS_W];
+  assign queue_count = count_reg;
+  assign head_kind   = head[E_KIND_LSB+:KIND_W];
+  assign head_irq    = head[E_IRQ_BIT];
+  assign head_clear  = head[E_CLEAR_BIT];
+  assign head_energy = head[E_ENERGY_BIT];
+  assign head_virial = head[E_VIRIAL_BIT];
+  assign head_arg    = head[E_ARG_LSB+:DESC_ARG_W];
+  assign head_count  = head[E_COUNT_LSB+:DESC_COUNT_W];
+  assign head_addr   = {head[E_ADDR_LSB+:ADDR_HI_W], {BEAT_BYTES_LOG2{1'b0}}};
+  assign head_npairs = head[E_NPAIRS_LSB+:DESC_NPAIRS_W];
+  assign head_cause  = head[E_CAUSE_LSB+:CAUSE_W];
+  assign head_index  = head[E_INDEX_LSB+:RING_IDX_W];
+  assign list_kind   = entry_reg[cursor_ptr][E_KIND_LSB+:KIND_W];
+  assign list_cause  = entry_reg[cursor_ptr][E_CAUSE_LSB+:CAUSE_W];
+  assign list_addr   = {entry_reg[cursor_ptr][E_ADDR_LSB+:ADDR_HI_W], {BEAT_BYTES_LOG2{1'b0}}};
+  assign list_beats  = entry_reg[cursor_ptr][E_BEATS_LSB+:LIST_BEATS_W];
 
 endmodule

@@ -179,7 +179,7 @@ module vmd_dma (
   output wire list_req_ready;
   input wire [ADDR_W-1:0] list_req_addr;
   input wire [JOB_BEATS_W-1:0] list_req_beats;
-  input wire list_req_tag;
+  input wire [LIST_TAG_W-1:0] list_req_tag;
   output wire list_valid;
   input wire list_ready;
   output wire [BEAT_W-1:0] list_data;
@@ -234,7 +234,7 @@ module vmd_dma (
   output wire dma_err_valid;
   output wire dma_err_write;
   output wire [CLIENT_W-1:0] dma_err_client;
-  output wire dma_err_tag;
+  output wire [LIST_TAG_W-1:0] dma_err_tag;
 
   // ==========================================================================
   // Declarations
@@ -253,7 +253,7 @@ module vmd_dma (
   wire [             BEAT_W-1:0] beat_data;
   wire                           rd_err_valid;
   wire [           CLIENT_W-1:0] rd_err_client;
-  wire                           rd_err_tag;
+  wire [         LIST_TAG_W-1:0] rd_err_tag;
   wire                           rd_idle;
   wire                           wr_err_valid;
   wire                           wr_idle;
@@ -262,7 +262,7 @@ module vmd_dma (
   reg                            err_valid_reg;
   reg                            err_write_reg;
   reg  [           CLIENT_W-1:0] err_client_reg;
-  reg                            err_tag_reg;
+  reg  [         LIST_TAG_W-1:0] err_tag_reg;
   reg                            wr_err_pend_reg;
 
   // ==========================================================================
@@ -434,7 +434,7 @@ module vmd_dma (
     end else begin
       err_write_reg  <= 1'b1;
       err_client_reg <= CLIENT_STORE;
-      err_tag_reg    <= 1'b0;
+      err_tag_reg    <= {LIST_TAG_W{1'b0}};
     end
   end
 

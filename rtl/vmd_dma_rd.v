@@ -65,7 +65,7 @@ module vmd_dma_rd (
   output wire [CLIENTS-1:0] job_ready;
   input wire [CLIENTS*ADDR_W-1:0] job_addr;
   input wire [CLIENTS*JOB_BEATS_W-1:0] job_beats;
-  input wire job_tag;
+  input wire [LIST_TAG_W-1:0] job_tag;
 
   // Read address and data channels
   output wire [AXI_ID_W-1:0] m_axi_arid;
@@ -88,7 +88,7 @@ module vmd_dma_rd (
   // Errors and status
   output wire err_valid;
   output wire [CLIENT_W-1:0] err_client;
-  output wire err_tag;
+  output wire [LIST_TAG_W-1:0] err_tag;
   output wire rd_idle;
 
   integer c;
@@ -105,14 +105,14 @@ module vmd_dma_rd (
   reg  [        BLOCK_LO_W-1:0] job_lo_reg        [   0:CLIENTS-1];
   reg  [        BEAT_IDX_W-1:0] job_beat_reg      [   0:CLIENTS-1];
   reg  [       JOB_BEATS_W-1:0] job_left_reg      [   0:CLIENTS-1];
-  reg                           list_tag_reg;
+  reg  [        LIST_TAG_W-1:0] list_tag_reg;
 
   // Slot table
   reg  [        READ_SLOTS-1:0] slot_busy_reg;
   reg  [        READ_SLOTS-1:0] slot_discard_reg;
   reg  [        READ_SLOTS-1:0] slot_err_reg;
   reg  [        READ_SLOTS-1:0] slot_full_reg;
-  reg  [        READ_SLOTS-1:0] slot_tag_reg;
+  reg  [        LIST_TAG_W-1:0] slot_tag_reg      [0:READ_SLOTS-1];
   reg  [          CLIENT_W-1:0] slot_client_reg   [0:READ_SLOTS-1];
   reg  [        BEAT_IDX_W-1:0] slot_last_reg     [0:READ_SLOTS-1];
   reg  [        BEAT_CNT_W-1:0] slot_wr_cnt_reg   [0:READ_SLOTS-1];
@@ -143,7 +143,7 @@ module vmd_dma_rd (
   // Error report
   reg                           err_valid_reg;
   reg  [          CLIENT_W-1:0] err_client_reg;
-  reg                           err_tag_reg;
+  reg  [        LIST_TAG_W-1:0] err_tag_reg;
 
   // Burst sizing
   reg  [        BEAT_CNT_W-1:0] burst_len         [   0:CLIENTS-1];
@@ -207,7 +207,7 @@ module vmd_dma_rd (
   always @(posedge clk) begin
     if (!rst_n) begin
       job_active_reg <= {CLIENTS{1'b0}};
-      list_tag_reg   <= 1'b0;
+      list_tag_reg   <= {LIST_TAG_W{1'b0}};
       for (c = 0; c < CLIENTS; c = c + 1) begin
         job_left_reg[c] <= {JOB_BEATS_W{1'b0}};
       end
@@ -547,7 +547,8 @@ module vmd_dma_rd (
   always @(posedge clk) begin
     if (land_err_new) begin
       err_client_reg <= slot_client_reg[r_id_reg];
-      err_tag_reg    <= slot_tag_reg[r_id_reg] && (slot_client_reg[r_id_reg] == CLIENT_LIST);
+      err_tag_reg    <= (slot_client_reg[r_id_reg] == CLIENT_LIST) ? slot_tag_reg[r_id_reg] :
+          {LIST_TAG_W{1'b0}};
     end
   end
 

@@ -32,6 +32,9 @@ vmd_pipe_isum.v
 vmd_desc_engine_fetch.v
 vmd_desc_engine_runset.v
 vmd_desc_engine_errmap.v
+vmd_desc_engine_runs.v
+vmd_desc_engine_jobs.v
+vmd_desc_engine_seq.v
 vmd_list_streamer_parse.v
 vmd_list_streamer_deal.v
 vmd_jfifo.v

@@ -192,7 +192,7 @@ module vmd_top (
   wire                                   list_req_ready;
   wire [                     ADDR_W-1:0] list_req_addr;
   wire [                JOB_BEATS_W-1:0] list_req_beats;
-  wire                                   list_req_tag;
+  wire [                 LIST_TAG_W-1:0] list_req_tag;
   wire                                   aload_req_valid;
   wire                                   aload_req_ready;
   wire [                     ADDR_W-1:0] aload_req_addr;
@@ -219,7 +219,7 @@ module vmd_top (
   wire                                   dma_err_valid;
   wire                                   dma_err_write;
   wire [                            2:0] dma_err_client;
-  wire                                   dma_err_tag;
+  wire [                 LIST_TAG_W-1:0] dma_err_tag;
 
   // List stream and runs
   wire                                   list_valid;

@@ -339,16 +339,27 @@ bind vmd_desc_engine vmd_desc_engine_chk u_vmd_desc_engine_chk (
     .reduce_busy      (reduce_busy),
     .run_set0         (run_set0),
     .run_set1         (run_set1),
-    .inflight         (inflight_reg),
-    .list_offset      (list_offset_reg),
+    .inflight         (inflight),
+    .list_offset      (list_offset),
     .queue_count      (queue_count),
-    .load_active      (load_active_reg),
-    .err_pending      (err_pending_reg),
+    .load_active      (load_active),
+    .err_pending      (err_pending),
     .mark_valid       (mark_now),
     .new_wins         (new_wins),
     .new_cause        (new_cause),
     .new_rank         (new_rank),
-    .new_at_once      (new_at_once)
+    .new_at_once      (new_at_once),
+    .new_hold         (new_hold),
+    .dma_err_valid    (dma_err_valid),
+    .dma_err_write    (dma_err_write),
+    .dma_err_client   (dma_err_client),
+    .dma_err_tag      (dma_err_tag),
+    .err_live         (err_live),
+    .list_seq         (list_seq),
+    .issued           (issued),
+    .run_seq0         (run_seq0),
+    .run_seq1         (run_seq1),
+    .mark_offset      (mark_offset)
 );
 
 bind vmd_desc_engine_fetch vmd_desc_engine_fetch_chk u_vmd_desc_engine_fetch_chk (

@@ -26,7 +26,7 @@ module vmd_desc_engine_chk (
     input logic         list_req_ready,
     input logic [ 63:0] list_req_addr,
     input logic [ 23:0] list_req_beats,
-    input logic         list_req_tag,
+    input logic [  3:0] list_req_tag,
     input logic         aload_req_valid,
     input logic         aload_req_ready,
     input logic [ 63:0] aload_req_addr,
@@ -72,8 +72,38 @@ module vmd_desc_engine_chk (
     input logic         new_wins,
     input logic [  3:0] new_cause,
     input logic [  2:0] new_rank,
-    input logic         new_at_once
+    input logic         new_at_once,
+    input logic         new_hold,
+    input logic         dma_err_valid,
+    input logic         dma_err_write,
+    input logic [  2:0] dma_err_client,
+    input logic [  3:0] dma_err_tag,
+    input logic         err_live,
+    input logic [  3:0] list_seq,
+    input logic [  1:0] issued,
+    input logic [  3:0] run_seq0,
+    input logic [  3:0] run_seq1,
+    input logic [  2:0] mark_offset
 );
+
+  localparam [2:0] CLIENT_LIST = 3'd1;
+
+  // List sequence numbers: the queue entries behind the cursor hold the
+  // list_offset numbers before list_seq, and a run that still reads its list
+  // holds one of the numbers before those.
+  logic [3:0] run_back0;
+  logic [3:0] run_back1;
+  logic [3:0] err_back;
+  logic       run_live0;
+  logic       run_live1;
+  logic       list_read_err;
+
+  assign run_back0     = list_seq - run_seq0;
+  assign run_back1     = list_seq - run_seq1;
+  assign err_back      = list_seq - dma_err_tag;
+  assign run_live0     = inflight[0] && !issued[0];
+  assign run_live1     = inflight[1] && !issued[1];
+  assign list_read_err = dma_err_valid && !dma_err_write && dma_err_client == CLIENT_LIST;
 
   logic last_tag;
   logic tag_seen;
@@ -270,15 +300,39 @@ module vmd_desc_engine_chk (
   a_new_cause :
   assert property (new_wins |-> new_cause != 4'd0);
   a_new_rank :
-  assert property (new_wins |-> new_rank <= 3'd3);
+  assert property (new_wins |-> new_rank <= 3'd2);
   a_oldest_at_once :
-  assert property (new_wins && new_rank == 3'd0 |-> new_at_once);
+  assert property (new_wins && new_rank == 3'd0 && !new_hold |-> new_at_once);
   a_mark_queue :
   assert property (mark_valid |-> queue_count != 4'd0 && !drain);
   a_error_stops :
   assert property (new_wins && new_at_once && !drain |=> drain);
 
+  // List read errors: every live job has its own number, and an error names
+  // exactly one of them. An abort numbers again from 0 while the runs it
+  // drains still hold their numbers.
+  a_run_seq_behind0 :
+  assert property (run_live0 && !status_abort_busy |-> run_back0 > list_offset);
+  a_run_seq_behind1 :
+  assert property (run_live1 && !status_abort_busy |-> run_back1 > list_offset);
+  a_run_seq_distinct :
+  assert property (run_live0 && run_live1 |-> run_seq0 != run_seq1);
+  a_list_err_named :
+  assert property (list_read_err && err_live |-> $onehot(
+      {
+        run_live0 && run_seq0 == dma_err_tag,
+        run_live1 && run_seq1 == dma_err_tag,
+        err_back != 4'd0 && err_back <= list_offset
+      }
+  ));
+  a_mark_entry :
+  assert property (mark_valid |-> list_read_err && {1'b0, mark_offset} == list_offset - err_back);
+
   // Coverage
+  c_error_held :
+  cover property (new_wins && new_hold);
+  c_mark_behind_head :
+  cover property (mark_valid && mark_offset != 3'd0);
   c_two_runs :
   cover property (inflight == 2'b11);
   c_run_tag1 :

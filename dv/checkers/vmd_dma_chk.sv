@@ -49,7 +49,7 @@ module vmd_dma_chk (
     input logic         list_req_ready,
     input logic [ 63:0] list_req_addr,
     input logic [ 23:0] list_req_beats,
-    input logic         list_req_tag,
+    input logic [  3:0] list_req_tag,
     input logic         list_valid,
     input logic         list_ready,
     input logic [511:0] list_data,
@@ -80,7 +80,7 @@ module vmd_dma_chk (
     input logic         dma_err_valid,
     input logic         dma_err_write,
     input logic [  2:0] dma_err_client,
-    input logic         dma_err_tag
+    input logic [  3:0] dma_err_tag
 );
 
   `include "vmd_defs.vh"
@@ -313,7 +313,7 @@ module vmd_dma_chk (
   assert property (dma_err_valid |->
       (dma_err_write ? dma_err_client == CLIENT_STORE : dma_err_client <= CLIENT_TYPE));
   a_err_tag :
-  assert property (dma_err_valid && dma_err_tag |-> !dma_err_write &&
+  assert property (dma_err_valid && dma_err_tag != 4'd0 |-> !dma_err_write &&
       dma_err_client == CLIENT_LIST);
   a_idle_nothing_open :
   assert property (dma_idle |-> read_open == '0 && writes_open == 0 && !m_axi_arvalid &&

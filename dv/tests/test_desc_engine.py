@@ -19,6 +19,7 @@ MAX_ATOMS = 4096
 
 PIPE_LAT = 40
 TAG_HOLD = PIPE_LAT + 4
+LIST_TAGS = 16
 SWEEP_CYCLES = 512
 RING_BASE = 0x0000_0012_3456_7000
 
@@ -140,6 +141,7 @@ class Harness:
         self.pending_pulses = []
         self.runs = deque()
         self.run_log = []
+        self.run_number = 0
         self.tag_busy = [0, 0]
         self.tag_done = [1, 1]
         self.tag_release = [None, None]
@@ -249,6 +251,7 @@ class Harness:
         self.abort_cycle = self.cycle
         await FallingEdge(self.dut.clk)
         self.dut.abort_req.value = 0
+        self.run_number = 0
 
     async def cycles(self, count):
         for _ in range(count):
@@ -504,6 +507,9 @@ class Harness:
             length = self.run_length(nlists, npairs) if self.run_length else max(1, npairs // 4)
             run = Run(tag, nlists, npairs, now, length)
             run.set = unpack_run_set(int(getattr(dut, f"run_set{tag}").value))
+            # List jobs count the runs since reset or abort, empty lists too
+            list_tag = self.run_number % LIST_TAGS
+            self.run_number += 1
             if list_beats(nlists, npairs):
                 if not self.list_jobs:
                     self.violations.append(f"run accepted with no list job issued at {now}")
@@ -511,8 +517,10 @@ class Harness:
                     run.list_job = self.list_jobs.popleft()
                     if run.list_job.beats != list_beats(nlists, npairs):
                         self.violations.append("list job length does not match its run")
-                    if run.list_job.tag != tag:
-                        self.violations.append("list job tag does not match its run")
+                    if run.list_job.tag != list_tag:
+                        self.violations.append(
+                            f"list job tag {run.list_job.tag} for run {self.run_number - 1}, "
+                            f"expected {list_tag}")
             key = run.list_job.addr if run.list_job else None
             if key in self.list_errors:
                 run.fail_cause = self.list_errors[key]
@@ -932,6 +940,57 @@ async def test_dma_errors(dut):
     h.fail_fetch = set()
     await h.abort()
     await settle(h)
+
+
+@cocotb.test()
+async def test_list_read_error_runs_ahead(dut):
+    """A failed list read of the third of three runs names the third, at any
+    point from before its start to after it, while the first still issues."""
+    # Fixed latency and readiness repeat the start cycle of the third run in
+    # every pass, so that the sweep of latencies meets the start itself.
+    h = await start(dut, seed=21, latency=(30, 30), ready=1.0)
+    lengths = [400, 150, 100]
+    h.run_length = lambda nlists, npairs: lengths[npairs - 100]
+    runs = [image.run_pairs(LIST + 0x1000 * k, 2, 100 + k) for k in range(3)]
+    ring = setup_ring() + runs + [image.fence(irq=True)]
+    third = len(setup_ring()) + 2
+
+    # Timing of the third list against the start of the third run, without errors
+    h.place_ring(ring, size=32)
+    h.set_tail(len(ring))
+    await settle(h)
+    job = next(j for j in h.list_log if j.addr == LIST + 0x2000)
+    start_after = h.run_log[2].start - job.accepted
+    assert h.run_log[0].issue_end > job.accepted, "third list read after the first run"
+    await h.reset()
+    await h.until(lambda: dut_value(dut, "status_sweep") == 0, what="sweep")
+
+    # Errors early, around the start of the third run and after it
+    latencies = [20, 150, start_after // 2] + list(range(start_after - 6, start_after + 4))
+    latencies += [start_after + 30, start_after + 120]
+    h.fail_list = {LIST + 0x2000}
+    expect = Expect(h)
+    expect.execute(ring)
+    assert expect.error == (CAUSE_AXI_READ, RING_BASE + 32 * third, third)
+    for latency in latencies:
+        h.list_latency = {LIST + 0x2000: latency}
+        h.place_ring(ring, size=32)
+        errors_before = len(h.errors)
+        first = len(h.run_log)
+        h.set_tail(len(ring))
+        await h.until(lambda: len(h.errors) > errors_before, what=f"error at latency {latency}")
+        assert h.errors[-1][1:] == expect.error[:2], f"latency {latency}: error {h.errors[-1]}"
+        assert dut_value(dut, "ring_head") == third
+        started = h.run_log[first:]
+        assert len(started) >= 2 and all(r.issue_end is not None for r in started[:2]), \
+            f"latency {latency}: an earlier run was cut short"
+        assert not h.irq_fence, "FENCE completed after a failed run"
+        assert not h.violations, "; ".join(h.violations[:5])
+        await h.abort()
+        await settle(h)
+        assert dut_value(dut, "status_stopped") == 0
+    h.fail_list = set()
+    h.list_latency = {}
 
 
 @cocotb.test()

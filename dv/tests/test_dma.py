@@ -35,6 +35,7 @@ RESP_DECERR = 3
 ERROR_FILL = int.from_bytes(b"\xee" * BEAT_BYTES, "little")
 
 DESC, LIST, ATOM, TABLE, TYPE, STORE = range(6)
+LIST_TAGS = 16
 CLIENT_NAMES = ("descriptors", "list", "atoms", "table", "types", "store")
 REQ_PREFIX = {
     DESC: "dfetch_req",
@@ -439,7 +440,7 @@ class Bench:
             job = Job(DESC, 0, beats)
         elif client == LIST:
             beats = size or (rng.randint(1, 40) if rng.random() < 0.5 else rng.randint(40, 400))
-            job = Job(LIST, 0, beats, tag=rng.randint(0, 1))
+            job = Job(LIST, 0, beats, tag=rng.randrange(LIST_TAGS))
         elif client == ATOM:
             count = size or (rng.randint(1, 64) if rng.random() < 0.5 else rng.randint(64, 1200))
             job = Job(ATOM, 0, (count + 3) // 4, count=count)
@@ -943,15 +944,21 @@ async def test_store_throughput(dut):
 
 @cocotb.test()
 async def test_errors(dut):
-    """SLVERR and DECERR on every client map to client and tag, then drain and recover."""
+    """SLVERR and DECERR on every client map to client and list tag, then drain and recover."""
     bench = Bench(dut, 15)
     await bench.start()
     bench.axi.set_backpressure(0.1)
-    cases = [(DESC, 0), (LIST, 0), (LIST, 1), (ATOM, 0), (TABLE, 0), (TYPE, 0), (STORE, 0)]
+    cases = [(DESC, 0), (LIST, 0), (LIST, 1), (LIST, 9), (LIST, 15), (ATOM, 0), (TABLE, 0), (TYPE, 0),
+             (STORE, 0)]
     for number, (client, tag) in enumerate(cases):
         resp = RESP_SLVERR if number % 2 else RESP_DECERR
 
-        # Clean traffic on other clients around the failing job
+        # Clean traffic around the failing job. A list job goes first with
+        # the next tag, so that its reads are in flight with the failing ones.
+        if client == LIST:
+            ahead = bench.make_read_job(LIST)
+            ahead.tag = (tag + 1) % LIST_TAGS
+            submit_with_data(bench, ahead)
         submit_with_data(bench, bench.make_read_job(LIST if client != LIST else DESC))
         submit_with_data(bench, bench.make_store_job() if client != STORE else bench.make_read_job(ATOM))
         if client == STORE:

@@ -1,0 +1,340 @@
+// ============================================================================
+// vmd_desc_engine_jobs.v : load and store jobs, load-valid flags
+// ============================================================================
+
+module vmd_desc_engine_jobs (
+    clk,
+    rst_n,
+    drain,
+    drain_end,
+    clear_all,
+    start,
+    head_kind,
+    head_clear,
+    head_arg,
+    head_count,
+    head_addr,
+    needed_slots,
+    aload_req_valid,
+    aload_req_ready,
+    aload_req_addr,
+    aload_req_count,
+    aload_done,
+    tload_req_valid,
+    tload_req_ready,
+    tload_req_addr,
+    tload_req_slot,
+    tload_done,
+    yload_req_valid,
+    yload_req_ready,
+    yload_req_addr,
+    yload_req_ntypes,
+    yload_done,
+    store_req_valid,
+    store_req_ready,
+    store_req_addr,
+    store_req_beats,
+    store_done,
+    store_start,
+    store_count,
+    store_clear,
+    store_busy,
+    reduce_collect,
+    reduce_clear,
+    reduce_busy,
+    loading,
+    load_active,
+    job_done,
+    atoms_loaded,
+    run_not_loaded,
+    ntypes,
+    loaded,
+    atom_count
+);
+
+  `include "vmd_defs.vh"
+
+  // ==========================================================================
+  // Local sizes, codes and states
+  // ==========================================================================
+
+  localparam KIND_W = 3;
+  localparam GUARD_W = 2;
+  localparam LOADED_W = 23;
+
+  localparam [KIND_W-1:0] KIND_ATOMS = OP_LOAD_ATOMS[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_TABLE = OP_LOAD_TABLE[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_TYPES = OP_LOAD_TYPES[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_STORE = OP_STORE_FORCES[KIND_W-1:0];
+
+  localparam JS_IDLE = 3'd0;
+  localparam JS_LOAD_REQ = 3'd1;
+  localparam JS_LOAD_WAIT = 3'd2;
+  localparam JS_COLLECT = 3'd3;
+  localparam JS_STORE_REQ = 3'd4;
+  localparam JS_STORE_WAIT = 3'd5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire drain;
+  input wire drain_end;
+  input wire clear_all;
+
+  // Descriptor at the queue head
+  input wire start;
+  input wire [KIND_W-1:0] head_kind;
+  input wire head_clear;
+  input wire [DESC_ARG_W-1:0] head_arg;
+  input wire [ATOM_CNT_W-1:0] head_count;
+  input wire [ADDR_W-1:0] head_addr;
+  input wire [SLOTS-1:0] needed_slots;
+
+  output wire aload_req_valid;
+  input wire aload_req_ready;
+  output wire [ADDR_W-1:0] aload_req_addr;
+  output wire [ATOM_CNT_W-1:0] aload_req_count;
+  input wire aload_done;
+  output wire tload_req_valid;
+  input wire tload_req_ready;
+  output wire [ADDR_W-1:0] tload_req_addr;
+  output wire [SLOT_W-1:0] tload_req_slot;
+  input wire tload_done;
+  output wire yload_req_valid;
+  input wire yload_req_ready;
+  output wire [ADDR_W-1:0] yload_req_addr;
+  output wire [NTYPES_W-1:0] yload_req_ntypes;
+  input wire yload_done;
+  output wire store_req_valid;
+  input wire store_req_ready;
+  output wire [ADDR_W-1:0] store_req_addr;
+  output wire [JOB_BEATS_W-1:0] store_req_beats;
+  input wire store_done;
+
+  output wire store_start;
+  output wire [ATOM_CNT_W-1:0] store_count;
+  output wire store_clear;
+  input wire store_busy;
+  output wire reduce_collect;
+  output wire reduce_clear;
+  input wire reduce_busy;
+
+  output wire loading;
+  output wire load_active;
+  output wire job_done;
+  output wire atoms_loaded;
+  output wire run_not_loaded;
+  output wire [NTYPES_W-1:0] ntypes;
+  output wire [LOADED_W-1:0] loaded;
+  output wire [ATOM_CNT_W-1:0] atom_count;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  reg [2:0] jstate_reg;
+  reg [GUARD_W-1:0] guard_reg;
+
+  // Load state
+  reg atoms_loaded_reg;
+  reg types_loaded_reg;
+  reg [NTYPES_W-1:0] ntypes_reg;
+  reg [SLOTS-1:0] slots_loaded_reg;
+  reg [ATOM_CNT_W-1:0] atom_count_reg;
+  reg load_active_reg;
+  reg [KIND_W-1:0] load_kind_reg;
+  reg [SLOT_W-1:0] load_slot_reg;
+  reg [NTYPES_W-1:0] load_ntypes_reg;
+  reg load_done_reg;
+  reg load_valid_reg;
+  reg [ADDR_W-1:0] load_addr_reg;
+
+  // Store job
+  reg store_valid_reg;
+  reg [ADDR_W-1:0] store_addr_reg;
+  reg [JOB_BEATS_W-1:0] store_beats_reg;
+  reg [ATOM_CNT_W-1:0] store_count_reg;
+  reg store_clear_reg;
+  reg store_done_reg;
+  reg store_start_reg;
+  reg collect_reg;
+  reg reduce_clear_reg;
+
+  wire is_load = (head_kind == KIND_ATOMS) || (head_kind == KIND_TABLE) ||
+      (head_kind == KIND_TYPES);
+  wire load_taken = aload_req_ready && load_kind_reg == KIND_ATOMS ||
+      tload_req_ready && load_kind_reg == KIND_TABLE ||
+      yload_req_ready && load_kind_reg == KIND_TYPES;
+
+  // The sequence holds while draining, and the drain end drops the job
+  assign job_done = !drain && ((jstate_reg == JS_LOAD_WAIT && load_done_reg) ||
+      (jstate_reg == JS_STORE_WAIT && store_done_reg && !store_busy));
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jstate_reg       <= JS_IDLE;
+      guard_reg        <= {GUARD_W{1'b0}};
+      atoms_loaded_reg <= 1'b0;
+      types_loaded_reg <= 1'b0;
+      ntypes_reg       <= {NTYPES_W{1'b0}};
+      slots_loaded_reg <= {SLOTS{1'b0}};
+      atom_count_reg   <= {ATOM_CNT_W{1'b0}};
+      load_active_reg  <= 1'b0;
+      load_kind_reg    <= {KIND_W{1'b0}};
+      load_slot_reg    <= {SLOT_W{1'b0}};
+      load_ntypes_reg  <= {NTYPES_W{1'b0}};
+      load_done_reg    <= 1'b0;
+      load_valid_reg   <= 1'b0;
+      store_valid_reg  <= 1'b0;
+      store_count_reg  <= {ATOM_CNT_W{1'b0}};
+      store_clear_reg  <= 1'b0;
+      store_done_reg   <= 1'b0;
+      store_start_reg  <= 1'b0;
+      collect_reg      <= 1'b0;
+      reduce_clear_reg <= 1'b0;
+    end else begin
+      store_start_reg <= 1'b0;
+      collect_reg <= 1'b0;
+      reduce_clear_reg <= clear_all || (job_done && jstate_reg == JS_STORE_WAIT && store_clear_reg);
+      guard_reg <= (guard_reg != {GUARD_W{1'b0}}) ? guard_reg - 1'b1 : guard_reg;
+
+      // Load completion, also while draining
+      if (load_active_reg) begin
+        if (load_kind_reg == KIND_ATOMS && aload_done) begin
+          atoms_loaded_reg <= 1'b1;
+          load_done_reg    <= 1'b1;
+          load_active_reg  <= 1'b0;
+        end
+        if (load_kind_reg == KIND_TABLE && tload_done) begin
+          slots_loaded_reg[load_slot_reg] <= 1'b1;
+          load_done_reg                   <= 1'b1;
+          load_active_reg                 <= 1'b0;
+        end
+        if (load_kind_reg == KIND_TYPES && yload_done) begin
+          types_loaded_reg <= 1'b1;
+          ntypes_reg       <= load_ntypes_reg;
+          load_done_reg    <= 1'b1;
+          load_active_reg  <= 1'b0;
+        end
+      end
+      if (store_done) begin
+        store_done_reg <= 1'b1;
+      end
+
+      // A load or store starts with the descriptor taken from the head
+      if (start && is_load) begin
+        load_valid_reg  <= 1'b1;
+        load_addr_reg   <= head_addr;
+        load_active_reg <= 1'b1;
+        load_done_reg   <= 1'b0;
+        load_kind_reg   <= head_kind;
+        load_slot_reg   <= head_arg[SLOT_W-1:0];
+        load_ntypes_reg <= head_arg[NTYPES_W-1:0];
+        if (head_kind == KIND_ATOMS) begin
+          atoms_loaded_reg <= 1'b0;
+          atom_count_reg   <= head_count;
+        end else if (head_kind == KIND_TABLE) begin
+          slots_loaded_reg[head_arg[SLOT_W-1:0]] <= 1'b0;
+        end else begin
+          types_loaded_reg <= 1'b0;
+        end
+        jstate_reg <= JS_LOAD_REQ;
+      end
+      if (start && head_kind == KIND_STORE) begin
+        store_addr_reg <= head_addr;
+        store_count_reg <= atom_count_reg;
+        store_clear_reg <= head_clear;
+        store_beats_reg <= {{(JOB_BEATS_W - ATOM_CNT_W) {1'b0}}, (atom_count_reg + 1'b1) >> 1} +
+            {{(JOB_BEATS_W - 1) {1'b0}}, 1'b1};
+        collect_reg <= 1'b1;
+        guard_reg <= 2'd2;
+        store_done_reg <= 1'b0;
+        jstate_reg <= JS_COLLECT;
+      end
+
+      if (!drain) begin
+        case (jstate_reg)
+          JS_LOAD_REQ: begin
+            if (load_taken) begin
+              load_valid_reg <= 1'b0;
+              jstate_reg     <= JS_LOAD_WAIT;
+            end
+          end
+
+          JS_COLLECT: begin
+            if (guard_reg == {GUARD_W{1'b0}} && !reduce_busy) begin
+              store_start_reg <= 1'b1;
+              store_valid_reg <= 1'b1;
+              jstate_reg      <= JS_STORE_REQ;
+            end
+          end
+
+          JS_STORE_REQ: begin
+            if (store_req_ready) begin
+              store_valid_reg <= 1'b0;
+              jstate_reg      <= JS_STORE_WAIT;
+            end
+          end
+
+          default: begin
+            if (job_done) begin
+              jstate_reg <= JS_IDLE;
+            end
+          end
+        endcase
+      end
+
+      // Requests are withdrawn while draining
+      if (drain) begin
+        load_valid_reg  <= 1'b0;
+        store_valid_reg <= 1'b0;
+      end
+      if (drain_end) begin
+        load_active_reg <= 1'b0;
+        jstate_reg      <= JS_IDLE;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign aload_req_valid = load_valid_reg && (load_kind_reg == KIND_ATOMS);
+  assign aload_req_addr = load_addr_reg;
+  assign aload_req_count = atom_count_reg;
+  assign tload_req_valid = load_valid_reg && (load_kind_reg == KIND_TABLE);
+  assign tload_req_addr = load_addr_reg;
+  assign tload_req_slot = load_slot_reg;
+  assign yload_req_valid = load_valid_reg && (load_kind_reg == KIND_TYPES);
+  assign yload_req_addr = load_addr_reg;
+  assign yload_req_ntypes = load_ntypes_reg;
+  assign store_req_valid = store_valid_reg;
+  assign store_req_addr = store_addr_reg;
+  assign store_req_beats = store_beats_reg;
+
+  assign store_start = store_start_reg;
+  assign store_count = store_count_reg;
+  assign store_clear = store_clear_reg;
+  assign reduce_collect = collect_reg;
+  assign reduce_clear = reduce_clear_reg;
+
+  assign loading = (jstate_reg == JS_LOAD_REQ) || (jstate_reg == JS_LOAD_WAIT);
+  assign load_active = load_active_reg;
+  assign atoms_loaded = atoms_loaded_reg;
+  assign run_not_loaded = !atoms_loaded_reg || !types_loaded_reg ||
+      (|(needed_slots & ~slots_loaded_reg));
+  assign ntypes = ntypes_reg;
+  assign loaded = {
+    types_loaded_reg ? ntypes_reg : {NTYPES_W{1'b0}},
+    slots_loaded_reg,
+    6'd0,
+    types_loaded_reg,
+    atoms_loaded_reg
+  };
+  assign atom_count = atom_count_reg;
+
+endmodule

@@ -1,0 +1,544 @@
+// ============================================================================
+// vmd_desc_engine_seq.v : descriptor order, error stop and abort
+// ============================================================================
+
+module vmd_desc_engine_seq (
+    clk,
+    rst_n,
+    ring_base,
+    ring_size,
+    ring_tail,
+    abort_req,
+    queue_count,
+    head_kind,
+    head_irq,
+    head_count,
+    head_npairs,
+    head_cause,
+    head_index,
+    list_offset,
+    inflight,
+    issued,
+    run_done,
+    start_tag,
+    job_done,
+    atoms_loaded,
+    not_loaded_run,
+    stream_idle,
+    sched_idle,
+    scatter_idle,
+    reduce_busy,
+    dma_idle,
+    dma_wr_idle,
+    tag_busy,
+    sweep_busy,
+    new_wins,
+    new_at_once,
+    new_hold,
+    new_cause,
+    new_rank,
+    new_index,
+    new_tag,
+    ring_head,
+    status_busy,
+    status_abort_busy,
+    status_stopped,
+    status_sweep,
+    err_set,
+    err_cause,
+    err_addr,
+    err_clear,
+    irq_fence_set,
+    irq_abort_set,
+    completed,
+    runs_started,
+    evt_gap_reset,
+    drain,
+    drain_end,
+    sweep_start,
+    run_valid,
+    run_ready,
+    run_tag,
+    run_nlists,
+    run_npairs,
+    abort_take,
+    pop,
+    run_start,
+    start_now,
+    nonrun_take,
+    abort_end,
+    running,
+    head_starting,
+    err_live,
+    err_pending,
+    err_rank,
+    exec_index
+);
+
+  `include "vmd_defs.vh"
+
+  // ==========================================================================
+  // Local sizes, codes and states
+  // ==========================================================================
+
+  localparam QCNT_W = 4;
+  localparam KIND_W = 3;
+  localparam RANK_W = 3;
+  localparam GUARD_W = 2;
+  localparam AGE_W = 3;
+
+  localparam [KIND_W-1:0] KIND_RUN = OP_RUN_PAIRS[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_STORE = OP_STORE_FORCES[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_FENCE = OP_FENCE[KIND_W-1:0];
+
+  // Error ranks, as in the error map
+  localparam [RANK_W-1:0] RANK_OLDER = 3'd0;
+  localparam [RANK_W-1:0] RANK_YOUNGER = 3'd1;
+  localparam [RANK_W-1:0] RANK_HEAD = 3'd2;
+
+  // The drain ends no earlier than this many cycles after it rises, so that
+  // the idle inputs have seen the requests withdrawn in its first cycle.
+  localparam [AGE_W-1:0] DRAIN_MIN = 3'd4;
+
+  localparam ST_SWEEP_START = 4'd0;
+  localparam ST_SWEEP_WAIT = 4'd1;
+  localparam ST_IDLE = 4'd2;
+  localparam ST_RUN_START = 4'd3;
+  localparam ST_JOB = 4'd4;
+  localparam ST_ERR_WAIT = 4'd5;
+  localparam ST_DRAIN = 4'd6;
+  localparam ST_ERR_ADDR = 4'd7;
+  localparam ST_ERR_REPORT = 4'd8;
+  localparam ST_STOPPED = 4'd9;
+  localparam ST_ABORT_END = 4'd10;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ADDR_W-1:0] ring_base;
+  input wire [RING_SIZE_W-1:0] ring_size;
+  input wire [RING_IDX_W-1:0] ring_tail;
+  input wire abort_req;
+
+  // Queue head, runs and jobs
+  input wire [QCNT_W-1:0] queue_count;
+  input wire [KIND_W-1:0] head_kind;
+  input wire head_irq;
+  input wire [DESC_COUNT_W-1:0] head_count;
+  input wire [DESC_NPAIRS_W-1:0] head_npairs;
+  input wire [CAUSE_W-1:0] head_cause;
+  input wire [RING_IDX_W-1:0] head_index;
+  input wire [QCNT_W-1:0] list_offset;
+  input wire [1:0] inflight;
+  input wire [1:0] issued;
+  input wire [1:0] run_done;
+  input wire start_tag;
+  input wire job_done;
+  input wire atoms_loaded;
+  input wire not_loaded_run;
+
+  // Neighbours
+  input wire stream_idle;
+  input wire sched_idle;
+  input wire scatter_idle;
+  input wire reduce_busy;
+  input wire dma_idle;
+  input wire dma_wr_idle;
+  input wire [1:0] tag_busy;
+  input wire sweep_busy;
+
+  // Error map
+  input wire new_wins;
+  input wire new_at_once;
+  input wire new_hold;
+  input wire [CAUSE_W-1:0] new_cause;
+  input wire [RANK_W-1:0] new_rank;
+  input wire [RING_IDX_W-1:0] new_index;
+  input wire new_tag;
+
+  // Status and reports
+  output wire [RING_IDX_W-1:0] ring_head;
+  output wire status_busy;
+  output wire status_abort_busy;
+  output wire status_stopped;
+  output wire status_sweep;
+  output wire err_set;
+  output wire [CAUSE_W-1:0] err_cause;
+  output wire [ADDR_W-1:0] err_addr;
+  output wire err_clear;
+  output wire irq_fence_set;
+  output wire irq_abort_set;
+  output wire [31:0] completed;
+  output wire [31:0] runs_started;
+  output wire evt_gap_reset;
+
+  // Sequence
+  output wire drain;
+  output wire drain_end;
+  output wire sweep_start;
+  output wire run_valid;
+  input wire run_ready;
+  output wire run_tag;
+  output wire [DESC_COUNT_W-1:0] run_nlists;
+  output wire [DESC_NPAIRS_W-1:0] run_npairs;
+  output wire abort_take;
+  output wire pop;
+  output wire run_start;
+  output wire start_now;
+  output wire nonrun_take;
+  output wire abort_end;
+  output wire running;
+  output wire head_starting;
+  output wire err_live;
+  output wire err_pending;
+  output wire [RANK_W-1:0] err_rank;
+  output wire [RING_IDX_W-1:0] exec_index;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  reg [3:0] state_reg;
+  reg [RING_IDX_W-1:0] head_reg;
+  reg abort_busy_reg;
+  reg stopped_reg;
+  reg busy_reg;
+  reg prev_run_reg;
+  reg [GUARD_W-1:0] guard_reg;
+  reg [AGE_W-1:0] drain_age_reg;
+  reg drain_reg;
+  reg [RING_IDX_W-1:0] exec_index_reg;
+
+  // Error capture
+  reg err_pending_reg;
+  reg [RANK_W-1:0] err_rank_reg;
+  reg [CAUSE_W-1:0] err_cause_reg;
+  reg [RING_IDX_W-1:0] err_index_reg;
+  reg err_tag_reg;
+  reg [31:0] err_addr_lo_reg;
+  reg err_addr_carry_reg;
+  reg [ADDR_W-1:0] err_addr_reg;
+
+  // Counts. The count for the next FENCE starts at 1 for the FENCE itself,
+  // so that COMPLETED takes a single add.
+  reg [31:0] completed_reg;
+  reg [31:0] fence_count_reg;
+  reg [31:0] runs_started_reg;
+
+  // Requests and pulses
+  reg run_valid_reg;
+  reg run_tag_reg;
+  reg [DESC_COUNT_W-1:0] run_nlists_reg;
+  reg [DESC_NPAIRS_W-1:0] run_npairs_reg;
+  reg sweep_start_reg;
+  reg err_set_reg;
+  reg err_clear_reg;
+  reg irq_fence_reg;
+  reg irq_abort_reg;
+  reg gap_reset_reg;
+
+  // ==========================================================================
+  // Dispatch conditions
+  // ==========================================================================
+
+  wire head_valid = (queue_count != {QCNT_W{1'b0}});
+  wire head_is_run = (head_kind == KIND_RUN);
+
+  // Everything earlier has finished its effect and every write is answered
+  wire global_idle = !(|inflight) && stream_idle && sched_idle && scatter_idle &&
+      !reduce_busy && dma_wr_idle;
+  wire drain_done = dma_idle && stream_idle && sched_idle && scatter_idle && !reduce_busy &&
+      (drain_age_reg >= DRAIN_MIN);
+  wire run_may_start = head_is_run && (list_offset != {QCNT_W{1'b0}}) &&
+      (prev_run_reg || global_idle) && !inflight[start_tag] && !tag_busy[start_tag];
+  wire start_fire = run_valid_reg && run_ready && !drain_reg;
+
+  assign drain_end = (state_reg == ST_DRAIN) && drain_done;
+  assign running = (state_reg == ST_IDLE) || (state_reg == ST_RUN_START) || (state_reg == ST_JOB);
+  assign run_start = start_fire && (state_reg == ST_RUN_START);
+  assign start_now = (state_reg == ST_IDLE) && head_valid && (head_cause == CAUSE_NONE) &&
+      run_may_start && !not_loaded_run;
+  assign abort_take = abort_req && !abort_busy_reg;
+  assign nonrun_take = (state_reg == ST_IDLE) && head_valid && (head_cause == CAUSE_NONE) &&
+      !head_is_run && global_idle && !(head_kind == KIND_STORE && !atoms_loaded);
+  assign pop = run_start || nonrun_take;
+  assign abort_end = (state_reg == ST_ABORT_END);
+
+  // ==========================================================================
+  // Error stop
+  // ==========================================================================
+
+  assign err_live = running || (state_reg == ST_ERR_WAIT) ||
+      (state_reg == ST_DRAIN && !abort_busy_reg);
+  assign head_starting = (state_reg == ST_RUN_START) || start_now;
+
+  // A failure waits for the work before it. A younger run waits for the
+  // older one to issue everything, and a head error for everything earlier.
+  wire older_finished = !inflight[!err_tag_reg] || issued[!err_tag_reg];
+  wire err_wait_done = (err_rank_reg == RANK_OLDER) ||
+      ((err_rank_reg == RANK_YOUNGER) ? older_finished : global_idle);
+
+  // An error of the head run raised while it is being started takes effect
+  // once the start is done, so that no run is left half started.
+  wire hold_start = new_hold && !run_start;
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  wire [RING_SIZE_W-1:0] head_step = {1'b0, head_reg} + 1'b1;
+  wire [RING_IDX_W-1:0] head_inc = (head_step == ring_size) ? {RING_IDX_W{1'b0}} :
+      head_step[RING_IDX_W-1:0];
+
+  // Completions since the last FENCE: runs when their last pair issues,
+  // loads and stores when done
+  wire [31:0] fence_step = {31'd0, run_done[0]} + {31'd0, run_done[1]} + {31'd0, job_done};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg        <= ST_SWEEP_START;
+      head_reg         <= {RING_IDX_W{1'b0}};
+      abort_busy_reg   <= 1'b0;
+      stopped_reg      <= 1'b0;
+      prev_run_reg     <= 1'b0;
+      guard_reg        <= {GUARD_W{1'b0}};
+      drain_age_reg    <= {AGE_W{1'b0}};
+      drain_reg        <= 1'b0;
+      exec_index_reg   <= {RING_IDX_W{1'b0}};
+      err_pending_reg  <= 1'b0;
+      err_rank_reg     <= {RANK_W{1'b0}};
+      err_cause_reg    <= CAUSE_NONE;
+      err_index_reg    <= {RING_IDX_W{1'b0}};
+      err_tag_reg      <= 1'b0;
+      completed_reg    <= 32'd0;
+      fence_count_reg  <= 32'd1;
+      runs_started_reg <= 32'd0;
+      run_valid_reg    <= 1'b0;
+      sweep_start_reg  <= 1'b0;
+      err_set_reg      <= 1'b0;
+      err_clear_reg    <= 1'b0;
+      irq_fence_reg    <= 1'b0;
+      irq_abort_reg    <= 1'b0;
+      gap_reset_reg    <= 1'b1;
+      busy_reg         <= 1'b0;
+      run_tag_reg      <= 1'b0;
+      err_addr_reg     <= {ADDR_W{1'b0}};
+    end else begin
+      // Pulses last one cycle
+      sweep_start_reg <= 1'b0;
+      err_set_reg <= 1'b0;
+      err_clear_reg <= 1'b0;
+      irq_fence_reg <= 1'b0;
+      irq_abort_reg <= 1'b0;
+      guard_reg <= (guard_reg != {GUARD_W{1'b0}}) ? guard_reg - 1'b1 : guard_reg;
+      drain_age_reg    <= drain_reg && (drain_age_reg != DRAIN_MIN) ? drain_age_reg + 1'b1 :
+          drain_age_reg;
+      fence_count_reg <= fence_count_reg + fence_step;
+
+      // Requests withdrawn while draining
+      if (drain_reg) begin
+        run_valid_reg <= 1'b0;
+      end
+
+      // ----------------------------------------------------------------------
+      // Descriptor sequence
+      // ----------------------------------------------------------------------
+      case (state_reg)
+        ST_SWEEP_START: begin
+          sweep_start_reg <= 1'b1;
+          guard_reg       <= 2'd2;
+          state_reg       <= ST_SWEEP_WAIT;
+        end
+
+        ST_SWEEP_WAIT: begin
+          if (guard_reg == {GUARD_W{1'b0}} && !sweep_busy) begin
+            state_reg <= abort_busy_reg ? ST_ABORT_END : ST_IDLE;
+          end
+        end
+
+        ST_IDLE: begin
+          if (head_valid && head_cause != CAUSE_NONE) begin
+            err_pending_reg <= 1'b1;
+            err_rank_reg    <= RANK_HEAD;
+            err_cause_reg   <= head_cause;
+            err_index_reg   <= head_index;
+            state_reg       <= ST_ERR_WAIT;
+          end else if (head_valid && head_is_run) begin
+            if (run_may_start && not_loaded_run) begin
+              err_pending_reg <= 1'b1;
+              err_rank_reg    <= RANK_HEAD;
+              err_cause_reg   <= CAUSE_NOT_LOADED;
+              err_index_reg   <= head_index;
+              state_reg       <= ST_ERR_WAIT;
+            end else if (start_now) begin
+              run_valid_reg  <= 1'b1;
+              run_tag_reg    <= start_tag;
+              run_nlists_reg <= head_count;
+              run_npairs_reg <= head_npairs;
+              state_reg      <= ST_RUN_START;
+            end
+          end else if (head_valid && global_idle) begin
+            if (head_kind == KIND_STORE && !atoms_loaded) begin
+              err_pending_reg <= 1'b1;
+              err_rank_reg    <= RANK_HEAD;
+              err_cause_reg   <= CAUSE_NOT_LOADED;
+              err_index_reg   <= head_index;
+              state_reg       <= ST_ERR_WAIT;
+            end else if (head_kind == KIND_FENCE) begin
+              completed_reg   <= completed_reg + fence_count_reg;
+              fence_count_reg <= 32'd1;
+              irq_fence_reg   <= head_irq;
+            end else begin
+              state_reg <= ST_JOB;
+            end
+          end
+        end
+
+        ST_RUN_START: begin
+          if (start_fire) begin
+            runs_started_reg <= runs_started_reg + 1'b1;
+            run_valid_reg    <= 1'b0;
+            state_reg        <= err_pending_reg ? ST_ERR_WAIT : ST_IDLE;
+          end
+        end
+
+        ST_JOB: begin
+          if (job_done) begin
+            state_reg <= ST_IDLE;
+          end
+        end
+
+        // Earlier work finishes, and may still report an earlier error
+        ST_ERR_WAIT: begin
+          if (err_wait_done) begin
+            drain_reg     <= 1'b1;
+            drain_age_reg <= {AGE_W{1'b0}};
+            state_reg     <= ST_DRAIN;
+          end
+        end
+
+        ST_DRAIN: begin
+          if (drain_done) begin
+            drain_reg <= 1'b0;
+            state_reg <= abort_busy_reg ? ST_SWEEP_START : ST_ERR_ADDR;
+          end
+        end
+
+        // Address of the failing descriptor, one half per cycle
+        ST_ERR_ADDR: begin
+          {err_addr_carry_reg, err_addr_lo_reg} <= {1'b0, ring_base[31:0]} +
+              {11'd0, err_index_reg, 5'd0};
+          state_reg <= ST_ERR_REPORT;
+        end
+
+        ST_ERR_REPORT: begin
+          err_addr_reg <= {ring_base[63:32] + {31'd0, err_addr_carry_reg}, err_addr_lo_reg};
+          err_set_reg  <= 1'b1;
+          head_reg     <= err_index_reg;
+          stopped_reg  <= 1'b1;
+          state_reg    <= ST_STOPPED;
+        end
+
+        ST_STOPPED: begin
+        end
+
+        ST_ABORT_END: begin
+          err_clear_reg   <= 1'b1;
+          irq_abort_reg   <= 1'b1;
+          abort_busy_reg  <= 1'b0;
+          stopped_reg     <= 1'b0;
+          err_pending_reg <= 1'b0;
+          state_reg       <= ST_IDLE;
+        end
+
+        default: state_reg <= ST_IDLE;
+      endcase
+
+      // ----------------------------------------------------------------------
+      // Descriptor taken
+      // ----------------------------------------------------------------------
+      if (pop) begin
+        head_reg <= head_inc;
+      end
+      if (nonrun_take) begin
+        exec_index_reg <= head_index;
+        prev_run_reg   <= 1'b0;
+      end
+      if (run_start) begin
+        prev_run_reg <= 1'b1;
+      end
+
+      // ----------------------------------------------------------------------
+      // Error stop, earliest descriptor first
+      // ----------------------------------------------------------------------
+      if (new_wins) begin
+        err_pending_reg <= 1'b1;
+        err_rank_reg    <= new_rank;
+        err_cause_reg   <= new_cause;
+        err_index_reg   <= new_index;
+        err_tag_reg     <= new_tag;
+      end
+      if (new_wins && state_reg != ST_DRAIN && !hold_start) begin
+        if (new_at_once) begin
+          drain_reg     <= 1'b1;
+          drain_age_reg <= {AGE_W{1'b0}};
+          state_reg     <= ST_DRAIN;
+        end else begin
+          state_reg <= ST_ERR_WAIT;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Abort, from any state
+      // ----------------------------------------------------------------------
+      if (abort_take) begin
+        head_reg        <= {RING_IDX_W{1'b0}};
+        abort_busy_reg  <= 1'b1;
+        err_pending_reg <= 1'b0;
+        prev_run_reg    <= 1'b0;
+        drain_reg       <= 1'b1;
+        drain_age_reg   <= {AGE_W{1'b0}};
+        state_reg       <= ST_DRAIN;
+      end
+
+      // ----------------------------------------------------------------------
+      // Status
+      // ----------------------------------------------------------------------
+      // A ring stopped on an error still holds the failing descriptor, so it
+      // stays busy while the head differs from the tail.
+      busy_reg <= (head_reg != ring_tail) || (|inflight) || abort_busy_reg ||
+          (state_reg != ST_IDLE && state_reg != ST_SWEEP_START && state_reg != ST_SWEEP_WAIT &&
+          state_reg != ST_STOPPED);
+      gap_reset_reg <= !busy_reg || nonrun_take;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign ring_head = head_reg;
+  assign status_busy = busy_reg;
+  assign status_abort_busy = abort_busy_reg;
+  assign status_stopped = stopped_reg;
+  assign status_sweep = (state_reg == ST_SWEEP_START) || (state_reg == ST_SWEEP_WAIT);
+  assign err_set = err_set_reg;
+  assign err_cause = err_cause_reg;
+  assign err_addr = err_addr_reg;
+  assign err_clear = err_clear_reg;
+  assign irq_fence_set = irq_fence_reg;
+  assign irq_abort_set = irq_abort_reg;
+  assign completed = completed_reg;
+  assign runs_started = runs_started_reg;
+  assign evt_gap_reset = gap_reset_reg;
+
+  assign drain = drain_reg;
+  assign sweep_start = sweep_start_reg;
+  assign run_valid = run_valid_reg;
+  assign run_tag = run_tag_reg;
+  assign run_nlists = run_nlists_reg;
+  assign run_npairs = run_npairs_reg;
+  assign err_pending = err_pending_reg;
+  assign err_rank = err_rank_reg;
+  assign exec_index = exec_index_reg;
+
+endmodule

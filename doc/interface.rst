@@ -683,7 +683,9 @@ address of the descriptor that failed, or of the RUN_PAIRS or STORE_FORCES
 whose transfer failed), ``STATUS.STOPPED`` and ``IRQ_STATUS`` bit 1.
 ``RING_HEAD`` then indexes the failing descriptor. Every descriptor before the
 failing one completes, so when two errors occur, the one of the earlier
-descriptor is reported. A failed descriptor read may report an earlier
+descriptor is reported. An AXI error on a list read names the RUN_PAIRS whose
+list was being read, also when that list was read ahead while earlier runs
+were still in flight. A failed descriptor read may report an earlier
 descriptor of the same read. A table or atom load cut short is
 marked not loaded. The ring stays stopped until an abort.
 

@@ -20,8 +20,6 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K1    no synthesis, timing or layout of the whole     ``make synth`` and ``make pnr`` are not built yet, so timing at
          design                                          400 MHz rests on unit-level synthesis estimates only
    K2    no equivalence check or gate-level simulation   follows K1
-   K3    a list-read error can be reported on the wrong  list jobs carry a 1-bit run tag, so runs k and k+2 share it, and
-         RUN_PAIRS                                       an error of run k+2 while run k still issues is mapped to run k
    K4    the full 4,096-atom step is not part of ``make  it takes several minutes on the simulator, so CI runs a 768-atom
          test``                                          box and ``make test-full`` runs the full one (Verification,
                                                          section 3.2)
@@ -35,11 +33,4 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          continuous integration                          the list streamer tests stop at time 0 under Verilator because a
                                                          checker flag starts random, and 3 of 88 cover points are never
                                                          reached
-   K10   two ``top_errors`` cases fail on a list read    ``third_run_slverr_while_first_issues`` and
-         error of the third of four runs                 ``third_run_decerr_while_first_issues`` read the first run's
-                                                         address in ``ERR_ADDR`` (K3), and they stay in ``make test``,
-                                                         which fails until K3 is fixed
-   K11   the ``top_random`` case ``ring_with_errors``    its list read error falls on the third of three back-to-back
-         fails                                           runs while the first still issues, and ``ERR_ADDR`` names the
-                                                         first (K3)
    ====  ==============================================  ================================================================

@@ -152,16 +152,27 @@ bind vmd_force_pipe vmd_force_pipe_chk #(
     .itot_count     (itot_count)
 );
 
+// The datapath stages have no reset, so their checkers count from the
+// reset of the force pipeline or kernel lane around them.
 bind vmd_pipe_delay vmd_pipe_delay_chk #(
     .WIDTH (WIDTH),
     .STAGES(STAGES),
     .RESET (RESET)
-) u_vmd_pipe_delay_chk (.*);
-bind vmd_pipe_geom vmd_pipe_geom_chk u_vmd_pipe_geom_chk (.*);
+) u_vmd_pipe_delay_chk (
+    .*,
+    .pipe_rst_n(vmd_force_pipe.rst_n)
+);
+bind vmd_pipe_geom vmd_pipe_geom_chk u_vmd_pipe_geom_chk (
+    .*,
+    .rst_n(vmd_force_pipe.rst_n)
+);
 bind vmd_kernel_lane vmd_kernel_lane_chk #(.SEL_W(SEL_W)) u_vmd_kernel_lane_chk (.*);
 bind vmd_kernel_lane_step vmd_kernel_lane_step_chk #(
     .BUNDLE_W(BUNDLE_W)
-) u_vmd_kernel_lane_step_chk (.*);
+) u_vmd_kernel_lane_step_chk (
+    .*,
+    .rst_n(vmd_kernel_lane.rst_n)
+);
 bind vmd_type_table vmd_type_table_chk u_vmd_type_table_chk (
     .clk     (clk),
     .rst_n   (rst_n),
@@ -176,10 +187,22 @@ bind vmd_type_table vmd_type_table_chk u_vmd_type_table_chk (
     .c12     (c12),
     .ram_read(read_reg)
 );
-bind vmd_pipe_kmul vmd_pipe_kmul_chk #(.OUT_W(OUT_W)) u_vmd_pipe_kmul_chk (.*);
-bind vmd_pipe_lanesum vmd_pipe_lanesum_chk u_vmd_pipe_lanesum_chk (.*);
-bind vmd_pipe_force vmd_pipe_force_chk u_vmd_pipe_force_chk (.*);
-bind vmd_pipe_virial vmd_pipe_virial_chk u_vmd_pipe_virial_chk (.*);
+bind vmd_pipe_kmul vmd_pipe_kmul_chk #(.OUT_W(OUT_W)) u_vmd_pipe_kmul_chk (
+    .*,
+    .rst_n(vmd_force_pipe.rst_n)
+);
+bind vmd_pipe_lanesum vmd_pipe_lanesum_chk u_vmd_pipe_lanesum_chk (
+    .*,
+    .rst_n(vmd_force_pipe.rst_n)
+);
+bind vmd_pipe_force vmd_pipe_force_chk u_vmd_pipe_force_chk (
+    .*,
+    .rst_n(vmd_force_pipe.rst_n)
+);
+bind vmd_pipe_virial vmd_pipe_virial_chk u_vmd_pipe_virial_chk (
+    .*,
+    .rst_n(vmd_force_pipe.rst_n)
+);
 bind vmd_pipe_acc64 vmd_pipe_acc64_chk u_vmd_pipe_acc64_chk (
     .clk      (clk),
     .rst_n    (rst_n),

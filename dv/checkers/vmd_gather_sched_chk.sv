@@ -98,11 +98,11 @@ module vmd_gather_sched_chk #(
   end
 
   always_ff @(posedge clk) begin
-    hist_valid[0] <= read_valid;
+    hist_valid[0] <= rst_n ? read_valid : '0;
     hist_bank[0]  <= read_bank;
     hist_row[0]   <= read_row;
     for (int k = 1; k < GATHER_LAT; k++) begin
-      hist_valid[k] <= hist_valid[k-1];
+      hist_valid[k] <= rst_n ? hist_valid[k-1] : '0;
       hist_bank[k]  <= hist_bank[k-1];
       hist_row[k]   <= hist_row[k-1];
     end

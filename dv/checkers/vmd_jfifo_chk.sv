@@ -28,15 +28,18 @@ module vmd_jfifo_chk #(
     input logic [       PTR_W-1:0] tail_reg
 );
 
-  // Shadow of the FIFO contents in order
+  // Shadow of the FIFO contents in order, with its size and first entries
+  // registered for the assertions at the next edge
   logic [ENT_W-1:0] shadow[$];
   int               column;
   logic             settled;
+  int               shadow_size;
+  logic [ENT_W-1:0] shadow_head[WINDOW];
 
   always_ff @(posedge clk) begin
-    settled <= rst_n && !clear;
     if (!rst_n || clear) begin
       shadow.delete();
+      settled <= 1'b0;
     end else begin
       for (int k = 0; k < int'(pop) && shadow.size() > 0; k++) begin
         void'(shadow.pop_front());
@@ -47,20 +50,11 @@ module vmd_jfifo_chk #(
           shadow.push_back(wr_data[column*ENT_W+:ENT_W]);
         end
       end
+      settled <= 1'b1;
     end
-  end
-
-  // Head entries against the shadow
-  always_ff @(negedge clk) begin
-    if (rst_n && settled) begin
-      a_shadow_size :
-      assert (shadow.size() == int'(count))
-      else $error("vmd_jfifo: count %0d, %0d entries written and not popped", count, shadow.size());
-      for (int k = 0; k < WINDOW && k < shadow.size(); k++) begin
-        a_head_entry :
-        assert (head[k*ENT_W+:ENT_W] == shadow[k])
-        else $error("vmd_jfifo: head %0d is %h, %h expected", k, head[k*ENT_W+:ENT_W], shadow[k]);
-      end
+    shadow_size <= shadow.size();
+    for (int k = 0; k < WINDOW; k++) begin
+      shadow_head[k] <= k < shadow.size() ? shadow[k] : '0;
     end
   end
 
@@ -68,6 +62,16 @@ module vmd_jfifo_chk #(
   endclocking
 
   default disable iff (!rst_n);
+
+  // Count and head entries against the shadow
+  a_shadow_size :
+  assert property (settled |-> int'(count) == shadow_size)
+  else $error("vmd_jfifo: count %0d, %0d entries written and not popped", count, shadow_size);
+  for (genvar k = 0; k < WINDOW; k++) begin : g_head
+    a_head_entry :
+    assert property (settled && k < shadow_size |-> head[k*ENT_W+:ENT_W] == shadow_head[k])
+    else $error("vmd_jfifo: head %0d is %h, %h expected", k, head[k*ENT_W+:ENT_W], shadow_head[k]);
+  end
 
   // Reset and clear
   a_reset_empty :

@@ -76,11 +76,12 @@ module vmd_kernel_lane_chk #(
     if (!rst_n) known_q[0] <= 1'b0;
   end
 
-  // Cycles since the start, set by an initial block so that a random start
-  // state cannot mark the expectation pipeline as filled.
+  // Cycles since reset
   int age;
-  initial age = 0;
-  always @(posedge clk) if (age < LANE_LAT) age <= age + 1;
+  always @(posedge clk) begin
+    if (!rst_n) age <= 0;
+    else if (age < LANE_LAT) age <= age + 1;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -90,7 +91,7 @@ module vmd_kernel_lane_chk #(
   a_no_collision :
   assert property (!(wr_en === 1'b1 && rd_en === 1'b1));
   a_result :
-  assert property (age >= LANE_LAT && known_q[LANE_LAT-1] === 1'b1 |->
+  assert property (disable iff (!rst_n) age >= LANE_LAT && known_q[LANE_LAT-1] === 1'b1 |->
                    {energy_shift, energy_h, force_shift, force_h} == expect_q[LANE_LAT-1]);
 
 endmodule

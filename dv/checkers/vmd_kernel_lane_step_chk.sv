@@ -6,6 +6,7 @@ module vmd_kernel_lane_step_chk #(
     parameter BUNDLE_W = 6
 ) (
     clk,
+    rst_n,
     h_in,
     coef,
     frac,
@@ -19,6 +20,7 @@ module vmd_kernel_lane_step_chk #(
   localparam int STEP_LAT = 3;
 
   input logic clk;
+  input logic rst_n;
   input logic [HORNER_W-1:0] h_in;
   input logic [COEF_W-1:0] coef;
   input logic [HORNER_T_W-1:0] frac;
@@ -46,14 +48,17 @@ module vmd_kernel_lane_step_chk #(
     end
   end
 
-  // Cycles since the start, set by an initial block so that a random start
-  // state cannot mark the expectation pipeline as filled.
+  // Cycles since reset
   int age;
-  initial age = 0;
-  always @(posedge clk) if (age < STEP_LAT) age <= age + 1;
+  always @(posedge clk) begin
+    if (!rst_n) age <= 0;
+    else if (age < STEP_LAT) age <= age + 1;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
+
+  default disable iff (!rst_n);
 
   a_step :
   assert property (age >= STEP_LAT && known_q[STEP_LAT-1] === 1'b1 |-> h_out == expect_q[STEP_LAT-1]);

@@ -9,16 +9,19 @@ module vmd_pipe_delay_chk #(
 ) (
     input logic             clk,
     input logic             rst_n,
+    input logic             pipe_rst_n,
     input logic [WIDTH-1:0] in_data,
     input logic [WIDTH-1:0] out_data
 );
 
-  // Cycles since the start or the last reset. The initial block keeps a
-  // random start state from marking the line as filled.
+  // Cycles since reset. A line without a reset of its own counts from the
+  // reset of the force pipeline around it.
+  logic line_reset;
+  assign line_reset = !pipe_rst_n || (RESET != 0 && !rst_n);
+
   int filled;
-  initial filled = 0;
   always @(posedge clk) begin
-    if (RESET != 0 && !rst_n) filled <= 0;
+    if (line_reset) filled <= 0;
     else if (filled < STAGES) filled <= filled + 1;
   end
 
@@ -40,7 +43,7 @@ module vmd_pipe_delay_chk #(
   end
 
   a_history :
-  assert property (disable iff (RESET != 0 && !rst_n) filled >= STAGES && !$isunknown(
+  assert property (disable iff (line_reset) filled >= STAGES && !$isunknown(
       $past(in_data, STAGES)
   ) |-> out_data == $past(
       in_data, STAGES

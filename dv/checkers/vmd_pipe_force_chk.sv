@@ -4,6 +4,7 @@
 
 module vmd_pipe_force_chk (
     clk,
+    rst_n,
     scalar,
     scalar_ones,
     scalar_saturated,
@@ -23,6 +24,7 @@ module vmd_pipe_force_chk (
   localparam int M_W = FORCE_W - 1;
 
   input logic clk;
+  input logic rst_n;
   input logic [SCALAR_W-1:0] scalar;
   input logic [SCALAR_W-2:0] scalar_ones;
   input logic scalar_saturated;
@@ -74,14 +76,17 @@ module vmd_pipe_force_chk (
     end
   end
 
-  // Cycles since the start, set by an initial block so that a random start
-  // state cannot mark the expectation pipeline as filled.
+  // Cycles since reset
   int age;
-  initial age = 0;
-  always @(posedge clk) if (age < JOUT_LAT) age <= age + 1;
+  always @(posedge clk) begin
+    if (!rst_n) age <= 0;
+    else if (age < JOUT_LAT) age <= age + 1;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
+
+  default disable iff (!rst_n);
 
   a_force :
   assert property (age >= FORCE_LAT && known_q[FORCE_LAT-1] === 1'b1 |->

@@ -4,6 +4,7 @@
 
 module vmd_pipe_geom_chk (
     clk,
+    rst_n,
     pos_i,
     pos_j,
     box,
@@ -26,6 +27,7 @@ module vmd_pipe_geom_chk (
   localparam int INDEX_W = 2 + SEG_IDX_W + HORNER_T_W;
 
   input logic clk;
+  input logic rst_n;
   input logic [3*POS_W-1:0] pos_i;
   input logic [3*POS_W-1:0] pos_j;
   input logic [3*POS_W-1:0] box;
@@ -104,11 +106,12 @@ module vmd_pipe_geom_chk (
     end
   end
 
-  // Cycles since the start, set by an initial block so that a random start
-  // state cannot mark the expectation pipeline as filled.
+  // Cycles since reset
   int age;
-  initial age = 0;
-  always @(posedge clk) if (age < GEOM_LAT) age <= age + 1;
+  always @(posedge clk) begin
+    if (!rst_n) age <= 0;
+    else if (age < GEOM_LAT) age <= age + 1;
+  end
 
   logic               ready;
   logic [INDEX_W-1:0] index_expect;
@@ -117,6 +120,8 @@ module vmd_pipe_geom_chk (
 
   default clocking cb @(posedge clk);
   endclocking
+
+  default disable iff (!rst_n);
 
   a_distance :
   assert property (ready |-> {distance, sign} == geom_q[GEOM_LAT-1]);

@@ -6,6 +6,7 @@ module vmd_pipe_kmul_chk #(
     parameter OUT_W = 64
 ) (
     clk,
+    rst_n,
     value,
     coef,
     shift,
@@ -18,6 +19,7 @@ module vmd_pipe_kmul_chk #(
   localparam int KMUL_LAT = 4;
 
   input logic clk;
+  input logic rst_n;
   input logic [HORNER_W-1:0] value;
   input logic [COEF_K_W-1:0] coef;
   input logic [SHIFT_W-1:0] shift;
@@ -50,14 +52,17 @@ module vmd_pipe_kmul_chk #(
     end
   end
 
-  // Cycles since the start, set by an initial block so that a random start
-  // state cannot mark the expectation pipeline as filled.
+  // Cycles since reset
   int age;
-  initial age = 0;
-  always @(posedge clk) if (age < KMUL_LAT) age <= age + 1;
+  always @(posedge clk) begin
+    if (!rst_n) age <= 0;
+    else if (age < KMUL_LAT) age <= age + 1;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
+
+  default disable iff (!rst_n);
 
   a_product :
   assert property (age >= KMUL_LAT && known_q[KMUL_LAT-1] === 1'b1 |->

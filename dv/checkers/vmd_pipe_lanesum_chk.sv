@@ -4,6 +4,7 @@
 
 module vmd_pipe_lanesum_chk (
     clk,
+    rst_n,
     lane_force,
     lane_saturated,
     lane_energy,
@@ -19,6 +20,7 @@ module vmd_pipe_lanesum_chk (
   localparam int ENERGY_LAT = 4;
 
   input logic clk;
+  input logic rst_n;
   input logic [3*SCALAR_W-1:0] lane_force;
   input logic [2:0] lane_saturated;
   input logic [3*ENERGY_W-1:0] lane_energy;
@@ -82,14 +84,17 @@ module vmd_pipe_lanesum_chk (
     end
   end
 
-  // Cycles since the start, set by an initial block so that a random start
-  // state cannot mark the expectation pipelines as filled.
+  // Cycles since reset
   int age;
-  initial age = 0;
-  always @(posedge clk) if (age < ENERGY_LAT) age <= age + 1;
+  always @(posedge clk) begin
+    if (!rst_n) age <= 0;
+    else if (age < ENERGY_LAT) age <= age + 1;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
+
+  default disable iff (!rst_n);
 
   a_scalar :
   assert property (age >= SCALAR_LAT && force_known_q[SCALAR_LAT-1] === 1'b1 |->

@@ -4,6 +4,7 @@
 
 module vmd_pipe_virial_chk (
     clk,
+    rst_n,
     distance,
     magnitude,
     sign,
@@ -22,6 +23,7 @@ module vmd_pipe_virial_chk (
   localparam int AXIS_B[VIRIAL_N] = '{0, 1, 2, 1, 2, 2};
 
   input logic clk;
+  input logic rst_n;
   input logic [3*D_W-1:0] distance;
   input logic [3*M_W-1:0] magnitude;
   input logic [2:0] sign;
@@ -53,14 +55,17 @@ module vmd_pipe_virial_chk (
     end
   end
 
-  // Cycles since the start, set by an initial block so that a random start
-  // state cannot mark the expectation pipeline as filled.
+  // Cycles since reset
   int age;
-  initial age = 0;
-  always @(posedge clk) if (age < VIRIAL_LAT) age <= age + 1;
+  always @(posedge clk) begin
+    if (!rst_n) age <= 0;
+    else if (age < VIRIAL_LAT) age <= age + 1;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
+
+  default disable iff (!rst_n);
 
   a_virial :
   assert property (age >= VIRIAL_LAT && known_q[VIRIAL_LAT-1] === 1'b1 |->

@@ -64,11 +64,12 @@ module vmd_type_table_chk (
     if (!rst_n) known_q[0] <= 1'b0;
   end
 
-  // Cycles since the start, set by an initial block so that a random start
-  // state cannot mark the expectation pipeline as filled.
+  // Cycles since reset
   int age;
-  initial age = 0;
-  always @(posedge clk) if (age < TYPE_LAT) age <= age + 1;
+  always @(posedge clk) begin
+    if (!rst_n) age <= 0;
+    else if (age < TYPE_LAT) age <= age + 1;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -80,7 +81,7 @@ module vmd_type_table_chk (
   a_no_collision :
   assert property (!(wr_en === 1'b1 && ram_read === 1'b1));
   a_entry :
-  assert property (age >= TYPE_LAT && known_q[TYPE_LAT-1] === 1'b1 |->
+  assert property (disable iff (!rst_n) age >= TYPE_LAT && known_q[TYPE_LAT-1] === 1'b1 |->
                    {c12, c6} == expect_q[TYPE_LAT-1]);
 
 endmodule

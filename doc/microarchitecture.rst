@@ -51,22 +51,6 @@ The units and their modules are given in the following table.
 3. Descriptor engine
 ====================
 
-The engine is ``vmd_desc_engine``, which only connects the sub-modules given
-in the following table.
-
-.. table:: Descriptor engine sub-modules
-
-   ==========================  =================================================================
-   Module                      Contents
-   ==========================  =================================================================
-   ``vmd_desc_engine_fetch``   ring fetch, decode and checks, descriptor queue
-   ``vmd_desc_engine_seq``     descriptor order, fences, error stop, drain, abort, clear sweep
-   ``vmd_desc_engine_runs``    list cursor, list jobs and their tags, runs in flight
-   ``vmd_desc_engine_jobs``    load and store jobs, load-valid flags, ``ATOM_COUNT``
-   ``vmd_desc_engine_runset``  run register sets
-   ``vmd_desc_engine_errmap``  failing descriptor and rank of an error report
-   ==========================  =================================================================
-
 3.1 Registers and status
 ------------------------
 
@@ -104,13 +88,9 @@ when everything is idle, and ``tag_busy[t]`` is low. Starting means sampling
 the run set, sending ``run_valid`` with the tag and counts to the streamer and
 counting ``RUNS_STARTED``. The list read job is issued in ring order as soon as
 the previous list job has been accepted, even before the run starts, so
-landing slots fill ahead of a following run. Every RUN_PAIRS that the list
-cursor passes takes the next list sequence number, modulo 16 and counted from
-0 after reset and after an abort. The job carries it on ``list_req_tag``
-(``LIST_TAG_W`` bits), and a run with an empty list takes a number but issues
-no job. Every other descriptor waits for global idle: ``stream_idle``,
-``sched_idle``, ``scatter_idle``, no load busy, and for STORE_FORCES and FENCE
-also ``dma_wr_idle``.
+landing slots fill ahead of a following run. Every other descriptor waits for
+global idle: ``stream_idle``, ``sched_idle``, ``scatter_idle``, no load busy,
+and for STORE_FORCES and FENCE also ``dma_wr_idle``.
 
 STORE_FORCES runs ``reduce_collect`` (wait for ``reduce_busy`` low), then
 ``store_start`` to the scatter unit and a store job of
@@ -128,35 +108,6 @@ every open list with a list-end bubble. The engine lowers ``drain`` when
 ``dma_idle``, ``stream_idle``, ``sched_idle`` and ``scatter_idle`` are all high.
 An abort then runs the clear sweep (``sweep_start``, wait for ``sweep_busy``
 low) and ``reduce_clear``. The same sweep runs after reset.
-
-3.5 Error attribution
----------------------
-
-An error report names the earliest failing descriptor, and the error map ranks
-each new error by the descriptor it names. A pending error gives way only to
-one of a lower rank. The ranks are given in the following table.
-
-.. table:: Error ranks
-
-   ====  ========================  ==================================================
-   Rank  Descriptor                Drain starts
-   ====  ========================  ==================================================
-   0     older run in flight       at once
-   1     younger run in flight     when the older run has issued every entry
-   2     queue head                when every earlier descriptor has taken effect
-   ====  ========================  ==================================================
-
-A list read error carries the sequence number of its job on ``dma_err_tag``.
-The queue entries behind the list cursor hold the ``list_offset`` numbers
-before the next one, oldest at the head, and each run in flight keeps the
-number of its own list. At most two runs and eight queue entries hold a
-number, so no two jobs with reads outstanding share one. A number held by a
-run in flight that has not issued every entry names that run. A number held by
-a queue entry marks the entry with AXI_READ, and the error is raised at rank 2
-when the entry reaches the head. When that entry is the head run and is being
-started in the same cycle, the start is completed first, and the error takes
-rank 0 or 1 as the run it has become. A number of a queue entry that arrives
-while the engine already stops for an earlier descriptor is dropped.
 
 4. DMA
 ======
@@ -202,10 +153,9 @@ response.
 ``dma_err_valid`` pulses once for each read burst, at its first beat with
 SLVERR or DECERR, and once for each write response with SLVERR or DECERR, with
 ``dma_err_write``, ``dma_err_client`` and, for list reads, ``dma_err_tag`` (the
-tag of the list job, zero for other clients). Beats are delivered as they
-land, so beats of a read that landed before its first errored beat may have
-been delivered. From that beat on, the client receives nothing until the
-drain.
+tag of the list job). Beats are delivered as they land, so beats of a read that
+landed before its first errored beat may have been delivered. From that beat
+on, the client receives nothing until the drain.
 
 While ``drain`` is high the DMA takes and drops job requests and store data,
 delivers nothing (a beat offered in the cycle before ``drain`` rose is
@@ -239,6 +189,11 @@ per list dealt to it. ``ENT_RTAG_BIT`` is the run tag. Empty lists are dropped.
 A segment waits until its FIFO holds at most ``JFIFO_DEPTH - JFIFO_WR_MAX``
 entries.
 
+The dealer compares every pair of claims at once and chooses the pipeline that
+wins all its compares. The choice thus takes one 9-bit compare and one wide
+AND, where a tree of compares and selects would not fit the cycle with 16
+pipelines.
+
 The checks run in word order. For a header they are the class, the i index
 (also of an empty list) and the count against the pairs left, and for a j word
 the class before the index. The first failing word gives the cause. Segments
@@ -248,6 +203,10 @@ to 31 entries before the failing word may have been written.
 ``fifo_count`` is the number of entries held, and ``fifo_head`` gives the
 oldest eight, oldest at element 0 (entries past ``fifo_count`` are don't
 care). ``fifo_pop`` removes that many (0 to 8) at the end of the cycle.
+``fifo_count`` and ``fifo_head`` are registers. ``fifo_pop`` arrives late from
+the scheduler, so the claims and FIFO counts are formed with the pop
+subtracted, with and without the segment being written, and the pop is the
+last select of the registered head entries.
 ``tag_written`` holds, per tag, the number of entries written for the current
 run of that tag (32 bits each, tag 1 in the upper half), and
 ``tag_stream_done[t]`` is high once that run's list is fully parsed and
@@ -276,10 +235,14 @@ cycle model gives 82.9% instead of 90.6% in the large build. A granted oldest
 entry is always accepted, so an eligible oldest entry is granted within
 ``NUM_PIPES`` cycles.
 
-``fifo_pop`` is computed from registered state only, as the free window places
-at the start of the cycle limited by ``fifo_count``. A place freed by an issue
-is refilled one cycle later. Only the oldest unissued i entry of a pipeline
-can hold a credit reservation, so lists start in order on each pipeline.
+``fifo_pop`` is the number of free window places at the start of the cycle,
+limited by ``fifo_count``. The free places are also held one-hot in a register
+that drives nothing else, so the pop is a short compare and select from two
+registers, and the path from ``fifo_count`` through ``fifo_pop`` into the
+streamer has a few gates on each side of the unit boundary. A place freed by
+an issue is refilled one cycle later. Only the oldest unissued i entry of a
+pipeline can hold a credit reservation, so lists start in order on each
+pipeline.
 
 An i entry is eligible only when its pipeline holds a credit reservation for
 the bank of i, has fewer than four lists open or waiting in its i-total FIFO,
@@ -290,6 +253,17 @@ pipelines whose oldest unissued i entry waits for that bank, so a waiting i
 read gets a credit within a bound. The pair whose issue leaves its list with no
 unissued entry, once the list's last entry has entered the window, carries
 ``META_LIST_END_BIT``.
+
+The allocation is one cycle of logic from the window registers to the grant,
+credit and window registers. Three choices keep it short. A window's requests
+do not depend on ``drain``, which comes from far away. A drain instead masks
+the grants that the windows take, so in a drain no grant is taken, no bank is
+read and no pointer moves, exactly as when nothing requests. A pipeline moves
+every slot at and above its accepted entry down by one, and these are the
+slots at and above any granted entry, so the move does not wait for the pick
+of the oldest. Each slot's next contents are formed from registered state and
+the pop both for an issue at or below it and for none, and the move only
+selects between the two.
 
 6.2 Outputs
 -----------

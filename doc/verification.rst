@@ -178,11 +178,18 @@ assertions that check them in simulation are given in the following table.
        always window slot 0, is refused in at most ``NUM_PIPES - 1``
        consecutive cycles, so it is taken in its ``NUM_PIPES``-th eligible
        cycle at the latest. It stays eligible and unchanged until it is
-       taken, except in a drain.
+       taken, except in a drain. A window still requests during a drain,
+       but no grant is taken, so the count of refusals restarts when the
+       drain ends.
      - ``a_head_bound``, ``a_head_stays``, ``a_head_first``,
        ``a_head_oldest``
      - scheduler: ``a_head_bound``; window: ``a_head_stays``,
        ``a_head_first``, ``a_head_oldest``
+
+The bound is stated for the one-cycle allocation, in which a grant is taken
+in the cycle it is given. The same bound of ``NUM_PIPES - 1`` refusals is
+checked in simulation on both builds, where the longest wait measured by
+``make sched-model`` on the water box is 10 cycles in the large build.
 
 The credit and bound proofs also prove the invariants they use as induction
 hints: dense windows (``a_count_range``, ``a_valid_dense``), banks decoded
@@ -196,22 +203,23 @@ invariants, the last as ``a_open_total``.
 -----------
 
 The tasks, their engines and their results are given in the following table.
-Every proof is complete, none is bounded.
+Every proof is complete, none is bounded. The times are the process times
+that SymbiYosys reports.
 
 .. table:: Proof tasks
 
    ===========================  ==========  ==================  ===================================  ========
    Task                         Property    Engine              Result                               Time (s)
    ===========================  ==========  ==================  ===================================  ========
-   vmd_gather_sched grant_p2    1           abc pdr             proved                               86
-   vmd_gather_sched grant_p4    1           abc pdr             proved                               205
-   vmd_gather_sched credit_p2   2           smtbmc, Yices       proved, k-induction at depth 10      81
-   vmd_gather_sched credit_p4   2           smtbmc, Yices       proved, k-induction at depth 10      176
-   vmd_gather_sched bound_p2    4           smtbmc, Yices       proved, k-induction at depth 10      137
-   vmd_gather_sched bound_p4    4           smtbmc, Yices       proved, k-induction at depth 10      299
-   vmd_gather_sched cover_p2    all         smtbmc, Yices       all covers reached within 16 cycles  43
-   vmd_gather_sched cover_p4    all         smtbmc, Yices       all covers reached within 16 cycles  113
-   vmd_accum_bank prove         3           smtbmc, Yices       proved, k-induction at depth 6       100
+   vmd_gather_sched grant_p2    1           abc pdr             proved                               51
+   vmd_gather_sched grant_p4    1           abc pdr             proved                               147
+   vmd_gather_sched credit_p2   2           smtbmc, Yices       proved, k-induction at depth 10      37
+   vmd_gather_sched credit_p4   2           smtbmc, Yices       proved, k-induction at depth 10      92
+   vmd_gather_sched bound_p2    4           smtbmc, Yices       proved, k-induction at depth 10      74
+   vmd_gather_sched bound_p4    4           smtbmc, Yices       proved, k-induction at depth 10      305
+   vmd_gather_sched cover_p2    all         smtbmc, Yices       all covers reached within 16 cycles  24
+   vmd_gather_sched cover_p4    all         smtbmc, Yices       all covers reached within 16 cycles  63
+   vmd_accum_bank prove         3           smtbmc, Yices       proved, k-induction at depth 6       79
    vmd_accum_bank cover         3           smtbmc, Yices       all covers reached within 12 cycles  2
    ===========================  ==========  ==================  ===================================  ========
 

@@ -51,6 +51,22 @@ The units and their modules are given in the following table.
 3. Descriptor engine
 ====================
 
+The engine is ``vmd_desc_engine``, which only connects the sub-modules given
+in the following table.
+
+.. table:: Descriptor engine sub-modules
+
+   ==========================  =================================================================
+   Module                      Contents
+   ==========================  =================================================================
+   ``vmd_desc_engine_fetch``   ring fetch, decode and checks, descriptor queue
+   ``vmd_desc_engine_seq``     descriptor order, fences, error stop, drain, abort, clear sweep
+   ``vmd_desc_engine_runs``    list cursor, list jobs and their tags, runs in flight
+   ``vmd_desc_engine_jobs``    load and store jobs, load-valid flags, ``ATOM_COUNT``
+   ``vmd_desc_engine_runset``  run register sets
+   ``vmd_desc_engine_errmap``  failing descriptor and rank of an error report
+   ==========================  =================================================================
+
 3.1 Registers and status
 ------------------------
 
@@ -88,9 +104,13 @@ when everything is idle, and ``tag_busy[t]`` is low. Starting means sampling
 the run set, sending ``run_valid`` with the tag and counts to the streamer and
 counting ``RUNS_STARTED``. The list read job is issued in ring order as soon as
 the previous list job has been accepted, even before the run starts, so
-landing slots fill ahead of a following run. Every other descriptor waits for
-global idle: ``stream_idle``, ``sched_idle``, ``scatter_idle``, no load busy,
-and for STORE_FORCES and FENCE also ``dma_wr_idle``.
+landing slots fill ahead of a following run. Every RUN_PAIRS that the list
+cursor passes takes the next list sequence number, modulo 16 and counted from
+0 after reset and after an abort. The job carries it on ``list_req_tag``
+(``LIST_TAG_W`` bits), and a run with an empty list takes a number but issues
+no job. Every other descriptor waits for global idle: ``stream_idle``,
+``sched_idle``, ``scatter_idle``, no load busy, and for STORE_FORCES and FENCE
+also ``dma_wr_idle``.
 
 STORE_FORCES runs ``reduce_collect`` (wait for ``reduce_busy`` low), then
 ``store_start`` to the scatter unit and a store job of
@@ -108,6 +128,35 @@ every open list with a list-end bubble. The engine lowers ``drain`` when
 ``dma_idle``, ``stream_idle``, ``sched_idle`` and ``scatter_idle`` are all high.
 An abort then runs the clear sweep (``sweep_start``, wait for ``sweep_busy``
 low) and ``reduce_clear``. The same sweep runs after reset.
+
+3.5 Error attribution
+---------------------
+
+An error report names the earliest failing descriptor, and the error map ranks
+each new error by the descriptor it names. A pending error gives way only to
+one of a lower rank. The ranks are given in the following table.
+
+.. table:: Error ranks
+
+   ====  ========================  ==================================================
+   Rank  Descriptor                Drain starts
+   ====  ========================  ==================================================
+   0     older run in flight       at once
+   1     younger run in flight     when the older run has issued every entry
+   2     queue head                when every earlier descriptor has taken effect
+   ====  ========================  ==================================================
+
+A list read error carries the sequence number of its job on ``dma_err_tag``.
+The queue entries behind the list cursor hold the ``list_offset`` numbers
+before the next one, oldest at the head, and each run in flight keeps the
+number of its own list. At most two runs and eight queue entries hold a
+number, so no two jobs with reads outstanding share one. A number held by a
+run in flight that has not issued every entry names that run. A number held by
+a queue entry marks the entry with AXI_READ, and the error is raised at rank 2
+when the entry reaches the head. When that entry is the head run and is being
+started in the same cycle, the start is completed first, and the error takes
+rank 0 or 1 as the run it has become. A number of a queue entry that arrives
+while the engine already stops for an earlier descriptor is dropped.
 
 4. DMA
 ======
@@ -153,9 +202,10 @@ response.
 ``dma_err_valid`` pulses once for each read burst, at its first beat with
 SLVERR or DECERR, and once for each write response with SLVERR or DECERR, with
 ``dma_err_write``, ``dma_err_client`` and, for list reads, ``dma_err_tag`` (the
-tag of the list job). Beats are delivered as they land, so beats of a read that
-landed before its first errored beat may have been delivered. From that beat
-on, the client receives nothing until the drain.
+tag of the list job, zero for other clients). Beats are delivered as they
+land, so beats of a read that landed before its first errored beat may have
+been delivered. From that beat on, the client receives nothing until the
+drain.
 
 While ``drain`` is high the DMA takes and drops job requests and store data,
 delivers nothing (a beat offered in the cycle before ``drain`` rose is

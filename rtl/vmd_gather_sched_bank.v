@@ -109,7 +109,10 @@ module vmd_gather_sched_bank (
   reg  [  CREDIT_W-1:0] reserved_reg;
   reg  [  CREDIT_W-1:0] reserved_next;
 
-  wire                  resv_open = (home_reg != {CREDIT_W{1'b0}}) && !drain;
+  // A drain stops the pointer instead of the requests, which keeps the drain
+  // off the round-robin pick. The counts below ignore a reservation in a
+  // drain, and so do the windows.
+  wire                  resv_open = (home_reg != {CREDIT_W{1'b0}});
   // The reservation goes out as a one-hot grant.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PIPE_IDX_W-1:0] resv_idx;
@@ -126,7 +129,7 @@ module vmd_gather_sched_bank (
       .grant      (resv_grant),
       .grant_idx  (resv_idx),
       .grant_valid(resv_valid),
-      .accept     (1'b1)
+      .accept     (!drain)
   );
 
   // ==========================================================================

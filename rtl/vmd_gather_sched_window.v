@@ -121,8 +121,8 @@ module vmd_gather_sched_window (
   // ==========================================================================
   // Eligibility and requests
   // ==========================================================================
-  // Requests leave drain out, and a drain instead masks the grants taken.
-  // The drain comes from far away, and this keeps it off the allocation.
+  // Requests leave out drain, which comes from far away. A drain masks the
+  // grants taken instead, and the bank stops its credit pointer.
   wire first_i_tag = |(first_i & slot_tag);
   wire i_ready = resv_held_reg && (open_count_reg < OPEN_LIMIT) && !tag_open_reg[first_i_tag];
   wire [WINDOW-1:0] ready = open_member | (first_i & {WINDOW{i_ready}});
@@ -135,7 +135,7 @@ module vmd_gather_sched_window (
       if (ready[s]) begin
         req_bank = req_bank | onehot_reg[s*NUM_BANKS+:NUM_BANKS];
       end
-      if (first_i[s] && !resv_held_reg && !drain) begin
+      if (first_i[s] && !resv_held_reg) begin
         resv_bank = resv_bank | onehot_reg[s*NUM_BANKS+:NUM_BANKS];
       end
     end

@@ -112,7 +112,7 @@ module vmd_gather_sched_bank_chk #(
   a_i_reserved :
   assert property (accept && accept_i |-> reserved_reg != 0);
   a_resv_home :
-  assert property (resv_valid |-> home_reg != 0 && !drain);
+  assert property (resv_valid |-> home_reg != 0);
   a_resv_one :
   assert property ($onehot0(resv_grant) && (resv_grant & ~resv_req) == 0);
   a_resv_valid :

@@ -156,6 +156,7 @@ class Bench:
             "bubbles": 0,
             "end_not_last": 0,
             "two_open": 0,
+            "bubble_pairs": 0,
             "max_wait": 0,
             "max_i_returns": 0,
             "evt_empty": 0,
@@ -168,6 +169,7 @@ class Bench:
         self.prefix_accept = [-1] * p
         self.parity = [0] * p
         self.open_lists = [[] for _ in range(p)]
+        self.last_bubble = [None] * p
         self.in_flight = [0] * p
         self.itot_fifo = [deque() for _ in range(p)]
         self.returns = [deque() for _ in range(self.banks)]
@@ -473,6 +475,9 @@ class Bench:
         grant = self.gathers.get(now - GATHER_LAT, {}).pop(p, None)
         if bubble:
             self.stats["bubbles"] += 1
+            if self.last_bubble[p] == now - 1:
+                self.stats["bubble_pairs"] += 1
+            self.last_bubble[p] = now
             if grant is not None:
                 self.error(f"bubble on pipeline {p} read bank {grant[0]}")
             if self.drain_at is None or accept < self.drain_at or not self.drain:
@@ -945,6 +950,35 @@ async def drain_with_open_lists(dut):
         bench.add_run(random_lists(rng, 30, atom_limit(bench), 20))
         await bench.run_until_done()
         bench.finish()
+
+
+@cocotb.test()
+async def drain_two_open_lists(dut):
+    """A drain while one pipeline holds two open lists closes both, one bubble a cycle."""
+    bench = await new_bench(dut, 24, "drain two open")
+    rng = bench.rng
+    bench.return_delay = (1, 2)
+    bench.itot_stall = 0.0
+    for _ in range(12):
+        # One-entry lists on pipeline 0 wait for the crowded bank 1, so the
+        # next list's i read goes ahead and a second list opens
+        crowd = [(rng.randrange(512) * bench.banks + 1, 0) for _ in range(30)]
+        lists = [(p, 8 * p + 2, crowd) for p in range(1, bench.pipes)] * 3
+        for _ in range(64):
+            lists.append((0, rng.randrange(atom_limit(bench)), [(rng.randrange(512) * bench.banks + 1, 0)]))
+        rng.shuffle(lists)
+        bench.add_run(lists)
+        for _ in range(3000):
+            bench.note_waits()
+            await bench.step()
+            if any(len(opened) == 2 for opened in bench.open_lists):
+                break
+        await bench.drain_now()
+        if bench.stats["bubble_pairs"]:
+            break
+    bench.finish()
+    if bench.stats["bubble_pairs"] == 0:
+        raise AssertionError("no drain met two open lists on one pipeline")
 
 
 @cocotb.test()

@@ -305,15 +305,15 @@ unissued entry, once the list's last entry has entered the window, carries
 ``META_LIST_END_BIT``.
 
 The allocation is one cycle of logic from the window registers to the grant,
-credit and window registers. Three choices keep it short. A window's requests
-do not depend on ``drain``, which comes from far away. A drain instead masks
-the grants that the windows take, so in a drain no grant is taken, no bank is
-read and no pointer moves, exactly as when nothing requests. A pipeline moves
-every slot at and above its accepted entry down by one, and these are the
-slots at and above any granted entry, so the move does not wait for the pick
-of the oldest. Each slot's next contents are formed from registered state and
-the pop both for an issue at or below it and for none, and the move only
-selects between the two.
+credit and window registers. Three choices keep it short. A window's bank and
+credit requests do not depend on ``drain``, which comes from far away. A drain
+instead masks the grants that the windows take and stops the credit pointers,
+so in a drain no grant is taken, no bank is read and no pointer moves, and a
+credit reservation given in a drain is ignored. A pipeline moves every slot at
+and above its accepted entry down by one, and these are the slots at and above
+any granted entry, so the move does not wait for the pick of the oldest. Each
+slot's next contents are formed from registered state and the pop both for an
+issue at or below it and for none, and the move only selects between the two.
 
 6.2 Outputs
 -----------

@@ -211,14 +211,14 @@ that SymbiYosys reports.
    ===========================  ==========  ==================  ===================================  ========
    Task                         Property    Engine              Result                               Time (s)
    ===========================  ==========  ==================  ===================================  ========
-   vmd_gather_sched grant_p2    1           abc pdr             proved                               51
-   vmd_gather_sched grant_p4    1           abc pdr             proved                               147
-   vmd_gather_sched credit_p2   2           smtbmc, Yices       proved, k-induction at depth 10      37
-   vmd_gather_sched credit_p4   2           smtbmc, Yices       proved, k-induction at depth 10      92
-   vmd_gather_sched bound_p2    4           smtbmc, Yices       proved, k-induction at depth 10      74
-   vmd_gather_sched bound_p4    4           smtbmc, Yices       proved, k-induction at depth 10      305
-   vmd_gather_sched cover_p2    all         smtbmc, Yices       all covers reached within 16 cycles  24
-   vmd_gather_sched cover_p4    all         smtbmc, Yices       all covers reached within 16 cycles  63
+   vmd_gather_sched grant_p2    1           abc pdr             proved                               45
+   vmd_gather_sched grant_p4    1           abc pdr             proved                               180
+   vmd_gather_sched credit_p2   2           smtbmc, Yices       proved, k-induction at depth 10      33
+   vmd_gather_sched credit_p4   2           smtbmc, Yices       proved, k-induction at depth 10      95
+   vmd_gather_sched bound_p2    4           smtbmc, Yices       proved, k-induction at depth 10      66
+   vmd_gather_sched bound_p4    4           smtbmc, Yices       proved, k-induction at depth 10      264
+   vmd_gather_sched cover_p2    all         smtbmc, Yices       all covers reached within 16 cycles  18
+   vmd_gather_sched cover_p4    all         smtbmc, Yices       all covers reached within 16 cycles  58
    vmd_accum_bank prove         3           smtbmc, Yices       proved, k-induction at depth 6       79
    vmd_accum_bank cover         3           smtbmc, Yices       all covers reached within 12 cycles  2
    ===========================  ==========  ==================  ===================================  ========

@@ -69,10 +69,12 @@ module vmd_reduce (
       read_busy_reg  <= 1'b0;
       pipe_idx_reg   <= {PIPE_IDX_W{1'b0}};
       pick_valid_reg <= 1'b0;
+      pick_reg       <= {SUMS_W{1'b0}};
       flush_reg      <= 1'b0;
       part_clear_reg <= 1'b1;
     end else begin
       pick_valid_reg <= read_busy_reg;
+      pick_reg       <= {SUMS_W{1'b0}};
       flush_reg      <= pick_valid_reg && !read_busy_reg;
       part_clear_reg <= pick_valid_reg && !read_busy_reg;
       if (read_busy_reg) begin
@@ -102,10 +104,12 @@ module vmd_reduce (
   reg     [     SLICE_W-1:0] add_high;
   integer                    sum;
 
+  // The pick register is zero in every cycle without a partial, so the
+  // adders take it ungated and the valid bit stays off the carry path.
   always @(*) begin
     for (sum = 0; sum < SUMS; sum = sum + 1) begin
-      add_low = pick_valid_reg ? pick_reg[sum*ENERGY_W+:SLICE_W] : {SLICE_W{1'b0}};
-      add_high = pick_valid_reg ? pick_reg[sum*ENERGY_W+SLICE_W+:SLICE_W] : {SLICE_W{1'b0}};
+      add_low = pick_reg[sum*ENERGY_W+:SLICE_W];
+      add_high = pick_reg[sum*ENERGY_W+SLICE_W+:SLICE_W];
       {carry_next[sum], low_next[sum*SLICE_W+:SLICE_W]} =
           {1'b0, low_reg[sum*SLICE_W+:SLICE_W]} + {1'b0, add_low};
       high_next[sum*SLICE_W+:SLICE_W] = high_reg[sum*SLICE_W+:SLICE_W] + add_high +

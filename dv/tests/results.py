@@ -7,6 +7,23 @@ import sys
 import xml.etree.ElementTree as ElementTree
 
 TIMEOUT_STATUSES = (124, 137)
+KNOWN_FAILURES = pathlib.Path(__file__).with_name("known_failures.txt")
+
+
+# Each line names a case as module.case and the Known Issues item that lists it
+def read_known(path):
+    known = {}
+    if not path.is_file():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) != 2:
+            raise SystemExit(f"{path}:{number}: expected a case and an item, got: {line}")
+        known[words[0]] = words[1]
+    return known
 
 
 def read_status(folder):
@@ -52,8 +69,9 @@ def module_problem(folder, status, cases, filtered):
     return None
 
 
-def summarize(test_dir, names, filtered):
+def summarize(test_dir, names, filtered, known):
     totals = {"passed": 0, "failed": 0, "skipped": 0}
+    known_seen = []
     for name in names:
         folder = test_dir / name
         status = read_status(folder)
@@ -68,6 +86,15 @@ def summarize(test_dir, names, filtered):
         # Tests of the module
         counts = {"passed": 0, "failed": 0, "skipped": 0}
         for case_name, outcome, message in cases or []:
+            listed = known.get(f"{name}.{case_name.rsplit('.', 1)[-1]}")
+            if listed and outcome == "failed":
+                known_seen.append(case_name)
+                print(f"KNOWN   {case_name} ({listed}): {message.splitlines()[0] if message else ''}")
+                continue
+            if listed and outcome == "passed":
+                # A listed case that passes must leave the list and its item
+                outcome = "failed"
+                message = f"listed as known failure {listed} but passed"
             counts[outcome] += 1
             if outcome == "failed":
                 print(f"FAILED  {case_name}: {message.splitlines()[0] if message else ''}")
@@ -85,6 +112,8 @@ def summarize(test_dir, names, filtered):
             f"{counts['skipped']:4} skipped   {folder / 'sim.log'}"
         )
 
+    if known_seen:
+        print(f"{len(known_seen)} known failures, listed in {KNOWN_FAILURES.name} and the Known Issues")
     if not totals["passed"]:
         print("no test passed")
     print(f"{totals['passed']} passed, {totals['failed']} failed, {totals['skipped']} skipped")
@@ -103,7 +132,7 @@ def main():
         print("0 passed, 1 failed, 0 skipped")
         return 1
 
-    totals = summarize(arguments.dir, arguments.names, arguments.filtered)
+    totals = summarize(arguments.dir, arguments.names, arguments.filtered, read_known(KNOWN_FAILURES))
     if totals["failed"] or not totals["passed"]:
         return 1
     return 0

@@ -604,7 +604,10 @@ descriptors completed since the previous FENCE, itself included, to
 descriptor is completed when its effect ends: a run when its last pair issues,
 a load when its last write is done and a store when its last write response
 has arrived. A descriptor cut short by an error or an abort does not count, and
-an abort leaves ``COMPLETED`` as it is.
+an abort leaves ``COMPLETED`` as it is. The number of descriptors completed
+since the previous FENCE is kept through an error stop and an abort, so the
+first FENCE of the next ring also adds the descriptors that completed before
+the stop.
 
 8.2 Meeting points
 ------------------
@@ -685,7 +688,10 @@ whose transfer failed), ``STATUS.STOPPED`` and ``IRQ_STATUS`` bit 1.
 failing one completes, so when two errors occur, the one of the earlier
 descriptor is reported. An AXI error on a list read names the RUN_PAIRS whose
 list was being read, also when that list was read ahead while earlier runs
-were still in flight. A failed descriptor read may report an earlier
+were still in flight. Such a run, and a RUN_PAIRS after it, may have started
+before the error response arrived, because lists are read ahead. A run that
+started counts in ``RUNS_STARTED`` and its pairs issued before the stop keep
+their contributions, but neither run counts as completed. A failed descriptor read may report an earlier
 descriptor of the same read. A table or atom load cut short is
 marked not loaded. The ring stays stopped until an abort.
 

@@ -26,6 +26,8 @@ LIST_large   := rtl/vmd_large.f
 CHECKERS     := dv/checkers.f
 INCLUDES     := +incdir+$(CURDIR)/rtl
 LINT_WAIVERS := rtl/lint.vlt
+MACRO_DEFINE := VMD_USE_MACROS
+MACRO_MODELS := $(sort $(wildcard rtl/macros/*.v))
 
 VERILATOR_LINT := verilator --lint-only --quiet -Wall --default-language 1364-2005
 SLANG_LINT     := slang --quiet -Wextra -Werror
@@ -57,10 +59,14 @@ $(VENV_STAMP): requirements.txt
 lint: $(addprefix lint-,$(BUILDS))
 
 .PHONY: $(addprefix lint-,$(BUILDS))
+# Each build is linted twice: with the RAMs in flops, as the tests mostly run
+# it, and with the RAMs mapped to the macro models, as synthesis reads it.
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR_LINT) --top-module $(TOP_$*) $(LINT_WAIVERS) -F $(LIST_$*)
 	$(SLANG_LINT) --top $(TOP_$*) -F $(LIST_$*)
 	$(SLANG_LINT) --top $(TOP_$*) -F $(LIST_$*) -F $(CHECKERS)
+	$(VERILATOR_LINT) --top-module $(TOP_$*) $(LINT_WAIVERS) +define+$(MACRO_DEFINE) -F $(LIST_$*) $(MACRO_MODELS)
+	$(SLANG_LINT) --top $(TOP_$*) -D $(MACRO_DEFINE) -F $(LIST_$*) $(MACRO_MODELS) -F $(CHECKERS)
 
 # ----------------------------------------------------------------------------
 # Tests

@@ -994,6 +994,49 @@ async def test_list_read_error_runs_ahead(dut):
 
 
 @cocotb.test()
+async def test_list_read_error_behind_head(dut):
+    """A failed list read of the fourth of four runs, returned while the first
+    two issue and the third waits at the queue head, names the fourth."""
+    h = await start(dut, seed=22, latency=(30, 30), ready=1.0)
+    lengths = [400, 300, 100, 100]
+    h.run_length = lambda nlists, npairs: lengths[npairs - 100]
+    runs = [image.run_pairs(LIST + 0x1000 * k, 2, 100 + k) for k in range(4)]
+    ring = setup_ring() + runs + [image.fence(irq=True)]
+    fourth = len(setup_ring()) + 3
+    failing = LIST + 0x3000
+    h.fail_list = {failing}
+    h.place_ring(ring, size=32)
+    expect = Expect(h)
+    expect.execute(ring)
+    assert expect.error == (CAUSE_AXI_READ, RING_BASE + 32 * fourth, fourth)
+    behind = 0
+    for latency in (10, 20, 40):
+        h.list_latency = {failing: latency}
+        h.place_ring(ring, size=32)
+        errors_before = len(h.errors)
+        first = len(h.run_log)
+        jobs_before = len(h.list_log)
+        h.set_tail(len(ring))
+        await h.until(lambda: len(h.errors) > errors_before, what=f"error at latency {latency}")
+        assert h.errors[-1][1:] == expect.error[:2], f"latency {latency}: error {h.errors[-1]}"
+        assert dut_value(dut, "ring_head") == fourth
+        assert not h.irq_fence, "FENCE completed after a failed run"
+        assert not h.violations, "; ".join(h.violations[:5])
+
+        # The case needs the error back before the third run starts
+        job = next(j for j in h.list_log[jobs_before:] if j.addr == failing)
+        started = h.run_log[first:]
+        if len(started) >= 3 and job.data_at < started[2].start:
+            behind += 1
+        await h.abort()
+        await settle(h)
+        assert dut_value(dut, "status_stopped") == 0
+    h.fail_list = set()
+    h.list_latency = {}
+    assert behind, "no list error came back while the third run waited"
+
+
+@cocotb.test()
 async def test_list_errors(dut):
     """Streamer errors stop the ring at their run, also the second of two."""
     h = await start(dut, seed=8)

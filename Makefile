@@ -175,8 +175,11 @@ include dv/coverage.mk
 # holds netlist.v, the stages/ folder that guides the equivalence check, for a
 # unit also reference.v with reference.v.boxes, and the reports that
 # syn/synth_report.py checks and sums up into summary.txt. Layout reads
-# $(call synth_netlist,NAME) with the constraints SYNTH_SDC. A build keeps its
-# units as modules of their own, so the table counts cells per unit.
+# $(call synth_netlist,NAME) with the constraints SYNTH_SDC. A build is
+# synthesized flat, which gives the netlist and the timing that decides, and a
+# second time with its units kept apart (<build>-apart), which only gives the
+# table of cells per unit. Synthesis estimates a design with kept units by a
+# coarser timing of the whole, which gave 160 ps less slack on the small build.
 SYNTH_DIR      := $(BUILD_DIR)/synth
 SYNTH_SDC      := syn/vmd.sdc
 SYNTH_THREADS  ?= 4
@@ -234,11 +237,14 @@ SYNTH_UNIT_NAMES := $(foreach build,$(BUILDS),$(addprefix $(build)-,$(SYNTH_UNIT
 # Both builds run one after the other, because the large one alone takes 9 GB
 synth:
 	status=0; \
-	$(MAKE) --no-print-directory -k -j1 $(addprefix synth-run-,$(BUILDS)) || status=1; \
-	$(SYNTH_REPORT) $(addprefix $(SYNTH_DIR)/,$(BUILDS)) || status=1; \
+	$(MAKE) --no-print-directory -k -j1 $(foreach build,$(BUILDS),synth-run-$(build) synth-run-$(build)-apart) || status=1; \
+	$(SYNTH_REPORT) $(addprefix $(SYNTH_DIR)/,$(BUILDS)) --units $(addprefix $(SYNTH_DIR)/,$(addsuffix -apart,$(BUILDS))) || status=1; \
 	exit $$status
 
-$(addprefix synth-,$(BUILDS) $(SYNTH_UNIT_NAMES)): synth-%: synth-run-%
+$(addprefix synth-,$(BUILDS)): synth-%: synth-run-% synth-run-%-apart
+	$(SYNTH_REPORT) $(call synth_dir,$*) --units $(call synth_dir,$*-apart)
+
+$(addprefix synth-,$(SYNTH_UNIT_NAMES)): synth-%: synth-run-%
 	$(SYNTH_REPORT) $(call synth_dir,$*)
 
 $(addprefix synth-units-,$(BUILDS)): synth-units-%:
@@ -250,7 +256,13 @@ $(addprefix synth-units-,$(BUILDS)): synth-units-%:
 $(addprefix synth-run-,$(BUILDS)): synth-run-%:
 	$(synth_platform_check)
 	rm -rf $(call synth_dir,$*)
-	$(call synth_run,$(TOP_$*),$(LIST_$*),,$(call synth_dir,$*),$(SYNTH_UNITS),0)
+	$(call synth_run,$(TOP_$*),$(LIST_$*),,$(call synth_dir,$*),,0)
+
+.PHONY: $(addprefix synth-run-,$(addsuffix -apart,$(BUILDS)))
+$(addprefix synth-run-,$(addsuffix -apart,$(BUILDS))): synth-run-%-apart:
+	$(synth_platform_check)
+	rm -rf $(call synth_dir,$*-apart)
+	$(call synth_run,$(TOP_$*),$(LIST_$*),,$(call synth_dir,$*-apart),$(SYNTH_UNITS),0)
 
 $(addprefix synth-run-,$(SYNTH_UNIT_NAMES)): synth-run-%:
 	$(synth_platform_check)

@@ -202,11 +202,15 @@ def unit_rows(path, modules, results):
 # ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
-def summarize(folder):
+def summarize(folder, units_folder=None):
     results = read_results(folder)
     kinds = read_kinds(folder)
     modules = read_cells(folder, kinds)
     rows = unit_rows(folder / "cells.rpt", modules, results)
+    if units_folder is not None:
+        unit_results = read_results(units_folder)
+        unit_modules = read_cells(units_folder, read_kinds(units_folder))
+        rows = unit_rows(units_folder / "cells.rpt", unit_modules, unit_results)
     summary = {
         "name": folder.name,
         "cells": int(results["cells"]),
@@ -218,6 +222,7 @@ def summarize(folder):
         "tns": float(results["total negative slack"]),
         "endpoints": read_endpoints(folder),
         "units": rows,
+        "units_from": units_folder.name if units_folder is not None else None,
     }
     return summary
 
@@ -232,6 +237,8 @@ def print_summary(summary, out):
     out.write(f"  {'WNS, ideal clock (ps)':<36}{summary['worst']:>14.1f}\n")
     out.write(f"  {'TNS, ideal clock (ps)':<36}{summary['tns']:>14.1f}\n\n")
 
+    if summary["units_from"]:
+        out.write(f"  Units as kept apart in {summary['units_from']}\n\n")
     out.write(f"  {'unit':<34}{'instances':>10}{'cells':>12}{'registers':>12}{'macros':>8}{'area (um2)':>14}\n")
     for name, count, module in summary["units"]:
         out.write(
@@ -245,24 +252,30 @@ def print_summary(summary, out):
     out.write("\n")
 
 
+# The layout estimate decides. The timing report is printed for its paths
+# only, because it is taken before any repair and with wires by fan-out.
 def failures(summary):
     found = []
     if summary["estimate"] < 0:
         found.append(f"{summary['name']}: setup slack by the layout estimate is {summary['estimate']:.1f} ps")
-    if summary["worst"] < 0:
-        found.append(f"{summary['name']}: worst setup slack by the timing report is {summary['worst']:.1f} ps")
     return found
 
 
 def main():
     parser = argparse.ArgumentParser(description="Check the synthesis reports and print a summary.")
     parser.add_argument("folders", nargs="+", type=Path, help="synthesis output folders")
+    parser.add_argument(
+        "--units", nargs="+", type=Path, default=[], help="for each folder, a run of the same design with its units kept apart"
+    )
     args = parser.parse_args()
+    if args.units and len(args.units) != len(args.folders):
+        print("FAIL --units needs one folder for each synthesis folder")
+        return 1
 
     problems = []
-    for folder in args.folders:
+    for index, folder in enumerate(args.folders):
         try:
-            summary = summarize(folder)
+            summary = summarize(folder, args.units[index] if args.units else None)
         except ReportError as error:
             problems.append(str(error))
             continue

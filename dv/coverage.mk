@@ -9,11 +9,16 @@ COVERAGE_DIR        := $(BUILD_DIR)/coverage
 COVERAGE_MIN        ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 COVERAGE_REPORT     := $(PYTHON) dv/coverage_report.py
-COVERAGE_TIMEOUT    ?= 1200
+
+# Limit of each model build. A loaded machine took 25 minutes to build the
+# large model.
+COVERAGE_TIMEOUT    ?= 3600
 
 # -O1 compiles the large build in half the time of the default -Os, and the
-# model runs faster as well
-COVERAGE_OPTIMIZE  := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+# model runs faster as well. Code that runs once at start-up is compiled
+# without optimization, because the symbol and coverage tables of a model with
+# every signal public take ten times as long at -O1.
+COVERAGE_OPTIMIZE  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Every model compiles the same Verilator runtime, which ccache then compiles
 # only once. It is used where installed and changes only the build time.
@@ -31,7 +36,10 @@ coverage_model = $(firstword $(foreach other,$(TEST_NAMES),$(call coverage_same,
 # Tests of the whole block drive only its ports. Its inner signals stay
 # private and its modules apart, which shrinks the C++ of the large build to
 # a third, so that it compiles in minutes.
-coverage_access = $(if $(filter unit,$(call test_build,$(1))),--public-flat-rw,--public-depth 1 -fno-inline)
+coverage_access = $(or $(COVERAGE_ACCESS_$(1)),$(if $(filter unit,$(call test_build,$(1))),--public-flat-rw,--public-depth 1 -fno-inline))
+
+# Top-level modules that walk the design hierarchy see every scope
+COVERAGE_ACCESS_top_macros := --public-flat-rw
 
 # Random start state drawn from SEED
 coverage_start  = $(if $(filter random,$(or $(START),$(START_$(1)))),+verilator+rand+reset+2 +verilator+seed+$(SEED))

@@ -11,7 +11,8 @@ import shlex
 import subprocess
 import sys
 
-RTL_PATTERN = "rtl/vmd_*.v"
+# Include files count as well, so that no function can hide in one
+RTL_PATTERNS = ("rtl/vmd_*.v", "rtl/vmd_*.vh")
 CODE_TYPES = ("line", "branch")
 TOP_MISSED = 10
 FUNCTION = re.compile(r"^\s*function\b")
@@ -252,7 +253,11 @@ def main():
     passed = True
 
     # RTL points, less the testbench, checkers and macro models
-    design = {point: count for point, count in counts.items() if fnmatch.fnmatch(point.file, RTL_PATTERN)}
+    design = {
+        point: count
+        for point, count in counts.items()
+        if any(fnmatch.fnmatch(point.file, pattern) for pattern in RTL_PATTERNS)
+    }
     covers = {point: count for point, count in counts.items() if point.kind == "user"}
     sources = read_sources({point.file for point in list(design) + list(covers)} | {rule[1] for rule in rules}, root)
     kept, used_design = apply_exclusions(design, rules, sources)
@@ -265,7 +270,7 @@ def main():
     # Every RTL file compiled, though a file of structure alone has no points
     lines, branches, missed = code_figures(kept)
     compiled = compiled_files(arguments.dir, root)
-    for path in sorted(root.glob(RTL_PATTERN)):
+    for path in sorted(path for pattern in RTL_PATTERNS for path in root.glob(pattern)):
         file = path.relative_to(root).as_posix()
         if file not in compiled:
             print(f"FAILED  {file} is in no model")

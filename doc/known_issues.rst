@@ -17,9 +17,18 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    ====  ==============================================  ================================================================
    Item  Issue                                           Reason or state
    ====  ==============================================  ================================================================
-   K1    no synthesis, timing or layout of the whole     ``make synth`` and ``make pnr`` are not built yet, so timing at
-         design                                          400 MHz rests on unit-level synthesis estimates only
-   K2    no equivalence check or gate-level simulation   follows K1
+   K1    the DMA and scatter layouts fail on router DRC  at the pins of the ``fakeregfile_128x64`` macros the router's M4
+                                                         access wires come within corner and end-of-line spacing of the
+                                                         macro's own M4 power rails, which end 24 nm from the pins. About
+                                                         1,300 violations stay in the DMA and 4,600 in the scatter unit,
+                                                         which also has 12 open wires. The other seven units pass
+                                                         (Verification, section 6.1)
+   K2    ``make gates`` fails because AXI outputs are    ``s_axil_bresp``, ``s_axil_rresp``, ``m_axi_awlen``,
+         unknown after reset                             ``m_axi_wstrb`` and ``m_axi_wlast`` stay unknown after reset,
+                                                         and ``m_axi_arid`` and ``m_axi_arlen`` are unknown in reset, in
+                                                         the netlist and the RTL alike, because their registers are not
+                                                         reset. The short step on the netlist is bit-exact (Verification,
+                                                         section 6.3)
    K4    the full 4,096-atom step is not part of ``make  it takes several minutes on the simulator, so CI runs a 768-atom
          test``                                          box and ``make test-full`` runs the full one (Verification,
                                                          section 3.2)

@@ -38,8 +38,4 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          list                                            long
    K8    two meeting points of Interface Specification   the bit set and cleared in one cycle and the counter cleared as
          8.2 are tested only in the register unit test   it counts are not reached from the top-level tests
-   K9    make coverage fails and is not run in           lines 99.3% and branches 99.5% of rtl/ are reached (SEED=1), but
-         continuous integration                          the list streamer tests stop at time 0 under Verilator because a
-                                                         checker flag starts random, and 3 of 88 cover points are never
-                                                         reached
    ====  ==============================================  ================================================================

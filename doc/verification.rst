@@ -310,3 +310,90 @@ so no list is open afterwards, which the engine checker asserts
 the accumulator bank's, because the store word it changes after reset is read
 only one cycle after a load.
 
+
+6. Coverage
+===========
+
+The simulator counts no line or branch coverage, so ``make coverage`` runs
+every module of ``dv/tests/tests.mk`` a second time under Verilator, with line
+and branch coverage of ``rtl/``, the cover properties of the checkers and
+every assertion enabled. Modules with the same toplevel and sources share one
+model, so the small build is compiled twice (with and without the RAM macro
+models), the large build once and each unit testbench once. Every module runs
+on ``SEED`` from its usual start state, and the counts of all modules are
+merged. A line or branch reached by any instance in any build counts as
+reached, so the figures cover both builds. The large build is run by
+``top_step_large``, ``atom_store_large``, ``list_streamer_large`` and the
+large instance of ``gather_sched``.
+
+The target fails on a failed test case, on line or branch coverage below 90%,
+on a cover property that no module reaches, on an exclusion that matches no
+point and on an RTL file that no model compiles. Include files count as RTL.
+The uncovered lines and branches are listed in
+``$BUILD_DIR/coverage/uncovered.txt``.
+
+6.1 Exclusions
+--------------
+
+An exclusion names a file, a piece of its source text and a reason in
+``dv/coverage_exclusions.txt``, and it leaves out every point that starts on a
+line holding that text, so exclusions do not move with line numbers. The
+excluded groups are given in the following table.
+
+.. table:: Coverage exclusions
+
+   ============================================  =========================================================
+   Points                                        Reason
+   ============================================  =========================================================
+   constant functions of ``vmd_pipe_virial``     they set localparams only, so they run at elaboration and
+   and ``vmd_ram_macros.vh``                     never in simulation
+   cover property ``c_all_banks`` of the atom    each pipeline takes at most one bank read per cycle, and
+   store checker                                 both builds have fewer pipelines than banks
+   ============================================  =========================================================
+
+6.2 Cover points
+----------------
+
+The cover points are the cover properties of the bound checkers, one per
+source line, whatever the number of instances. The points that no test
+reached before are given in the following table with the case that reaches
+them now, or the reason they are excluded.
+
+.. table:: Cover points added to the plan
+
+   ==================================  ================================================================
+   Cover point                         Case
+   ==================================  ================================================================
+   ``c_two_bubbles`` (scheduler        ``gather_sched`` ``drain_two_open_lists``: a drain while one
+   window)                             pipeline holds two open lists closes both, one bubble a cycle
+   ``c_mark`` (descriptor fetch)       ``desc_engine`` ``test_list_read_error_behind_head``: a failed
+                                       list read of a RUN_PAIRS still in the descriptor queue marks
+                                       its entry
+   ``c_mark_behind_head`` (descriptor  ``desc_engine`` ``test_list_read_error_behind_head``: the
+   engine)                             failed list read of the fourth of four runs returns while the
+                                       third waits at the queue head
+   ``c_all_banks`` (atom store)        excluded, see section 6.1
+   ==================================  ================================================================
+
+6.3 Results
+-----------
+
+The figures of one run of ``make coverage`` with ``SEED=1``, in which all 147
+test cases passed and two full-box cases were skipped as in ``make test``, are
+given in the following table. The 7 lines not reached are in the descriptor
+engine (a drain of the fetch unit in two of its states and the default arms
+of two state machines), and the branch not reached is a carry select of the
+force stage.
+
+.. table:: Coverage results
+
+   ==========================================  ========  ==================  ===================
+   Figure                                      Target    Measured            Make target
+   ==========================================  ========  ==================  ===================
+   line coverage of ``rtl/``                   >= 90%    99.6% (2295/2302)   ``make coverage``
+   branch coverage of ``rtl/``                 >= 90%    99.8% (753/754)     ``make coverage``
+   cover points reached                        all       89 of 89            ``make coverage``
+   ==========================================  ========  ==================  ===================
+
+The run takes about 64 CPU minutes, most of them in compiling the three
+top-level models, and took 24 minutes on 8 cores shared with other jobs.

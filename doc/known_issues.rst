@@ -24,11 +24,12 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          which also has 12 open wires. The other seven units pass
                                                          (Verification, section 6.1)
    K2    ``make gates`` fails because AXI outputs are    ``s_axil_bresp``, ``s_axil_rresp``, ``m_axi_awlen``,
-         unknown after reset                             ``m_axi_wstrb`` and ``m_axi_wlast`` stay unknown after reset,
-                                                         and ``m_axi_arid`` and ``m_axi_arlen`` are unknown in reset, in
+         unknown after reset, and the force pipeline     ``m_axi_wstrb`` and ``m_axi_wlast`` stay unknown after reset,
+         has no equivalence verdict                      and ``m_axi_arid`` and ``m_axi_arlen`` are unknown in reset, in
                                                          the netlist and the RTL alike, because their registers are not
-                                                         reset. The short step on the netlist is bit-exact (Verification,
-                                                         section 6.3)
+                                                         reset. The short step on the netlist is bit-exact. The
+                                                         equivalence proof of the force pipeline's routed netlist had not
+                                                         ended after 15 minutes (Verification, sections 6.2 and 6.3)
    K4    the full 4,096-atom step is not part of ``make  it takes several minutes on the simulator, so CI runs a 768-atom
          test``                                          box and ``make test-full`` runs the full one (Verification,
                                                          section 3.2)

@@ -397,3 +397,126 @@ force stage.
 
 The run takes about 64 CPU minutes, most of them in compiling the three
 top-level models, and took 24 minutes on 8 cores shared with other jobs.
+
+6. Sign-off
+===========
+
+6.1 Unit layouts
+----------------
+
+The small build synthesizes to about 745,000 cells (``make gates``) and the
+large build to about 2.95 million (``make synth``), so the block is laid out
+unit by unit. ``make pnr`` synthesizes each
+unit alone from ``rtl/vmd_small.f`` with the block's constraints and lays it
+out with the stock OpenROAD-flow-scripts flow from the one configuration in
+``pnr/``, on ASAP7 at the slow (WC) and fast (BC) corners with a 2.5 ns clock.
+Every unit keeps the small build's parameters except the scatter unit, which
+keeps 4 of its 8 banks (48 of its 96 register-file macros) to bound the run.
+The descriptor engine and the register block are separate modules and are
+laid out separately. The units run two at a time.
+
+A layout passes when the router leaves no DRC violation, the wiring check
+finds no open or dangling wire and neither corner has negative setup or hold
+slack. ``pnr/check_layout.py`` reads these from the flow's reports and fails
+on any miss, on a missing report and on a line it cannot parse.
+
+The ports of a unit are timed against the ideal clock edge, while the
+registers behind them see the latency of the clock tree (about 190 ps), so
+every input that reaches a register or macro directly misses hold by about
+that latency. The layout pads these inputs with hold buffers, and
+``pnr/hold.tcl`` lifts the flow's cap on their number. At the top level these
+paths run between registers of one tree and need no padding. The buffers are
+counted in the cells of the following table.
+
+The results of ``make pnr`` are given in the following table. Slacks are in
+picoseconds and times in minutes, synthesis included.
+
+.. table:: Unit layouts
+
+   =================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
+   Unit               Size         Cells    Macros  WC setup  WC hold  BC setup  BC hold  DRC    Minutes  Result
+   =================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
+   vmd_force_pipe     small build  168,158  10      363.6     43.9     1014.0    16.0     0      28.1     pass
+   vmd_list_streamer  small build  143,632  0       484.4     51.7     1073.7    22.1     0      20.8     pass
+   vmd_scatter        4 banks      n/a      48      n/a       n/a      n/a       n/a      4,570  36.6     fail
+   vmd_dma            small build  n/a      16      n/a       n/a      n/a       n/a      1,292  10.9     fail
+   vmd_atom_store     small build  22,379   16      1192.6    100.8    1623.0    19.7     0      5.6      pass
+   vmd_desc_engine    small build  20,988   0       234.4     34.0     1142.3    18.3     0      4.6      pass
+   vmd_gather_sched   small build  14,799   0       640.1     24.5     1181.2    19.8     0      3.2      pass
+   vmd_regs           small build  4,883    0       1041.2    23.6     1364.2    19.1     0      2.0      pass
+   vmd_reduce         small build  8,093    0       545.5     24.7     1542.6    14.6     0      2.6      pass
+   =================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
+
+The DMA and scatter units fail because the router leaves violations at the
+pins of their ``fakeregfile_128x64`` macros (Known Issues, K1), and the wiring
+check also finds 12 open or dangling wires in the scatter unit. Their routed
+layouts hold shorts, so the extraction refuses them and they are not timed.
+The wiring check finds no fault in the other units.
+
+6.2 Equivalence
+---------------
+
+``make pnr`` then proves every routed netlist equal to the RTL of its unit,
+with the macros compared at their pins (``make equiv`` runs this step alone).
+Only a proof passes, and a run that ends without an answer fails. The results
+are given in the following table.
+
+.. table:: Equivalence of the routed netlists
+
+   =================  ======  ========
+   Unit               Result  Time (s)
+   =================  ======  ========
+   vmd_force_pipe     open    > 900
+   vmd_list_streamer  proved  145
+   vmd_scatter        proved  40
+   vmd_dma            proved  18
+   vmd_atom_store     proved  5
+   vmd_desc_engine    proved  12
+   vmd_gather_sched   proved  16
+   vmd_regs           proved  5
+   vmd_reduce         proved  6
+   =================  ======  ========
+
+The check compares the routed netlist, not the drawn wires, so the DMA and
+scatter netlists are proved although their layouts hold shorts. The proof of
+the force pipeline, whose multipliers the layout resized and whose pins it
+swapped, had not ended after 15 minutes of its 60-minute budget when this
+table was written (Known Issues, K2).
+
+6.3 Gate-level simulation
+-------------------------
+
+``make gates`` synthesizes the small build and runs the testbench
+``dv/tests/hdl/tb_gates.sv`` on its netlist, with the kit's cell models
+without timing and the macro models of ``rtl/macros``. Every register starts
+unknown. The testbench holds reset for 20 cycles and checks that every valid,
+ready and ``irq`` output and every AXI control field is known at the end of
+reset and in each of the 600 cycles after it. The control fields are the IDs,
+lengths, sizes, bursts, lock, cache, protection and QoS of both address
+channels, ``m_axi_wstrb``, ``m_axi_wlast`` and both responses of the register
+port. The testbench then writes the registers of a short step and serves the
+memory port with a read latency of 60 cycles. The step loads 512 water atoms,
+the seven kernel slots of the reset class map and the types, and runs one
+RUN_PAIRS of 214 pairs, STORE_FORCES and FENCE. ``dv/tests/gates_case.py``
+writes the memory image and the register writes from the model's scenario
+code and compares every byte of the 512 force records and the trailer with
+the model.
+
+The results of ``make gates`` are given in the following table. The small
+build synthesized to 745,276 cells in 12.5 minutes, and the simulation took
+67 s, compile included. The step ends with the fence interrupt 3,476 cycles
+after the first register write.
+
+.. table:: Gate-level cases
+
+   ====================  ======  ==============================================================
+   Case                  Result  Outputs unknown
+   ====================  ======  ==============================================================
+   reset_from_unknown    fail    in reset: ``s_axil_bresp``, ``s_axil_rresp``, ``m_axi_arid``,
+                                 ``m_axi_arlen``, ``m_axi_awlen``, ``m_axi_wstrb``,
+                                 ``m_axi_wlast``. After reset: the same but for ``m_axi_arid``
+                                 and ``m_axi_arlen`` (Known Issues, K2)
+   short_step            pass    none, every stored byte equals the model's
+   ====================  ======  ==============================================================
+
+Every valid, ready and ``irq`` output is low in reset and known after it.

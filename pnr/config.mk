@@ -44,8 +44,8 @@ export PLACE_DENSITY     ?= 0.55
 # Units carry wide buses to their neighbors, so pins are packed one track apart
 # on two layers each way. At the default spacing the small units would be
 # sized by their pins rather than by their cells.
-export IO_PLACER_H    = M4 M6
-export IO_PLACER_V    = M5 M7
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # ----------------------------------------------------------------------------

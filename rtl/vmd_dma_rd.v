@@ -301,6 +301,8 @@ module vmd_dma_rd (
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_out_valid_reg  <= 1'b0;
+      ar_out_id_reg     <= {SLOT_IDX_W{1'b0}};
+      ar_out_len_reg    <= {BEAT_IDX_W{1'b0}};
       ar_skid_valid_reg <= 1'b0;
     end else if (!ar_out_valid_reg || m_axi_arready) begin
       if (ar_skid_valid_reg) begin

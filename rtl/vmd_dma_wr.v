@@ -216,6 +216,7 @@ module vmd_dma_wr (
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_out_valid_reg  <= 1'b0;
+      aw_out_len_reg    <= {BEAT_IDX_W{1'b0}};
       aw_skid_valid_reg <= 1'b0;
     end else if (!aw_out_valid_reg || m_axi_awready) begin
       if (aw_skid_valid_reg) begin
@@ -226,7 +227,9 @@ module vmd_dma_wr (
       end else begin
         aw_out_valid_reg <= aw_push;
         aw_out_addr_reg  <= aw_push_addr;
-        aw_out_len_reg   <= aw_push_len;
+        if (aw_push) begin
+          aw_out_len_reg <= aw_push_len;
+        end
       end
     end else if (aw_push) begin
       aw_skid_valid_reg <= 1'b1;
@@ -283,6 +286,8 @@ module vmd_dma_wr (
   always @(posedge clk) begin
     if (!rst_n) begin
       w_out_valid_reg  <= 1'b0;
+      w_out_strb_reg   <= {STRB_W{1'b0}};
+      w_out_last_reg   <= 1'b0;
       w_skid_valid_reg <= 1'b0;
     end else begin
       if (!w_out_valid_reg || m_axi_wready) begin
@@ -295,8 +300,10 @@ module vmd_dma_wr (
         end else begin
           w_out_valid_reg <= w_push;
           w_out_data_reg  <= w_push_data;
-          w_out_strb_reg  <= w_push_strb;
-          w_out_last_reg  <= w_last;
+          if (w_push) begin
+            w_out_strb_reg <= w_push_strb;
+            w_out_last_reg <= w_last;
+          end
         end
       end else if (w_push) begin
         w_skid_valid_reg <= 1'b1;

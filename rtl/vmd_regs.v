@@ -239,7 +239,9 @@ module vmd_regs (
   wire w_cnt_ctrl = write_fire && (w_offset == REG_CNT_CTRL);
 
   always @(posedge clk) begin
-    if (write_fire) begin
+    if (!rst_n) begin
+      bresp_reg <= AXI_RESP_OKAY;
+    end else if (write_fire) begin
       bresp_reg <= is_mapped(aw_word_reg) ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
     end
   end
@@ -575,6 +577,13 @@ module vmd_regs (
     end
     if (ar_full_reg) begin
       rdata_reg <= read_value;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rresp_reg <= AXI_RESP_OKAY;
+    end else if (ar_full_reg) begin
       rresp_reg <= is_mapped(ar_word_reg) ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
     end
   end

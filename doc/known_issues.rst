@@ -29,7 +29,7 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          the netlist and the RTL alike, because their registers are not
                                                          reset. The short step on the netlist is bit-exact. The
                                                          equivalence proof of the force pipeline's routed netlist had not
-                                                         ended after 15 minutes (Verification, sections 6.2 and 6.3)
+                                                         ended after 33 minutes (Verification, sections 6.2 and 6.3)
    K4    the full 4,096-atom step is not part of ``make  it takes several minutes on the simulator, so CI runs a 768-atom
          test``                                          box and ``make test-full`` runs the full one (Verification,
                                                          section 3.2)

@@ -466,7 +466,7 @@ are given in the following table.
    =================  ======  ========
    Unit               Result  Time (s)
    =================  ======  ========
-   vmd_force_pipe     open    > 900
+   vmd_force_pipe     open    > 1,980
    vmd_list_streamer  proved  145
    vmd_scatter        proved  40
    vmd_dma            proved  18
@@ -479,9 +479,8 @@ are given in the following table.
 
 The check compares the routed netlist, not the drawn wires, so the DMA and
 scatter netlists are proved although their layouts hold shorts. The proof of
-the force pipeline, whose multipliers the layout resized and whose pins it
-swapped, had not ended after 15 minutes of its 60-minute budget when this
-table was written (Known Issues, K2).
+the force pipeline had not ended after 33 minutes of its 60-minute budget
+when this table was written (Known Issues, K2).
 
 6.3 Gate-level simulation
 -------------------------

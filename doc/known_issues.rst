@@ -23,13 +23,9 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          1,300 violations stay in the DMA and 4,600 in the scatter unit,
                                                          which also has 12 open wires. The other seven units pass
                                                          (Verification, section 6.1)
-   K2    ``make gates`` fails because AXI outputs are    ``s_axil_bresp``, ``s_axil_rresp``, ``m_axi_awlen``,
-         unknown after reset, and the force pipeline     ``m_axi_wstrb`` and ``m_axi_wlast`` stay unknown after reset,
-         has no equivalence verdict                      and ``m_axi_arid`` and ``m_axi_arlen`` are unknown in reset, in
-                                                         the netlist and the RTL alike, because their registers are not
-                                                         reset. The short step on the netlist is bit-exact. The
-                                                         equivalence proof of the force pipeline's routed netlist had not
-                                                         ended after 33 minutes (Verification, sections 6.2 and 6.3)
+   K2    the force pipeline has no equivalence           the proof of its routed netlist had not ended after 33 minutes of
+         verdict                                         its 90-minute budget when its run was stopped, and a new run was
+                                                         started on the same netlist (Verification, section 6.2)
    K4    the full 4,096-atom step is not part of ``make  it takes several minutes on the simulator, so CI runs a 768-atom
          test``                                          box and ``make test-full`` runs the full one (Verification,
                                                          section 3.2)
@@ -37,6 +33,20 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          the pops of the same cycle                      does not change any result
    K7    one-entry lists issue at about 8 cycles per     no target covers it, and water-box lists are about 100 entries
          list                                            long
-   K8    two meeting points of Interface Specification   the bit set and cleared in one cycle and the counter cleared as
-         8.2 are tested only in the register unit test   it counts are not reached from the top-level tests
+   K12   the unit layouts and proofs predate the last    ``make pnr`` ran before the reduction's pick register was zeroed
+         two RTL changes                                 between partials and before the AXI response, length, id, strobe
+                                                         and last registers were reset. ``make synth`` and ``make gates``
+                                                         ran on the final RTL
+   K13   unit inputs are padded with hold buffers        unit ports are timed against the ideal clock while the registers
+                                                         behind them see about 190 ps of clock tree, so the layout adds
+                                                         about 16,000 hold buffers in the force pipeline. Timing the ports
+                                                         against a virtual clock with that latency would avoid them
+   K14   the small build meets the clock by 5 to 6 ps    the force pipeline's Horner and coefficient product stages hold
+         by the synthesis estimate                       one 16x16 partial product each, the limit the plan allows. The
+                                                         unit layout of the force pipeline has 364 ps of setup slack at
+                                                         the slow corner
+   K15   coverage is one figure over both builds         the large build runs in ``top_step_large`` and three unit tests
+                                                         only, and no separate figure is computed for it
+   K16   continuous integration may pass half an hour    the coverage models compile for about 60 CPU minutes, so a
+         on a two-core machine                           two-core machine needs over 30 minutes for coverage alone
    ====  ==============================================  ================================================================

@@ -59,7 +59,8 @@ specification.
    ``prim_*``         FIFO, arbiter and RAM wrappers against Python, both RAM mappings
    ``atom_store``     loads and gathers at both sizes, reset in mid-gather
    ``regs``           reset values, access types, strobes, SLVERR, irq, counters, first cycle
-   ``desc_engine``    every decode check and cause, ordering, fence, abort, sweep, rings
+   ``desc_engine``    every decode check and cause, ordering, fence, abort, sweep, rings,
+                      list read errors of runs read ahead, job numbers
    ``dma``            all clients under random latency, boundaries, rates, errors, drain
    ``list_streamer``  dealing, straddling headers, long lists, errors, drain, rate
    ``gather_sched``   exclusivity, credits, wait bound, list ends, drain bubbles, rate
@@ -451,7 +452,10 @@ The DMA and scatter units fail because the router leaves violations at the
 pins of their ``fakeregfile_128x64`` macros (Known Issues, K1), and the wiring
 check also finds 12 open or dangling wires in the scatter unit. Their routed
 layouts hold shorts, so the extraction refuses them and they are not timed.
-The wiring check finds no fault in the other units.
+The wiring check finds no fault in the other units. These layouts were run before the
+reduction's pick register was zeroed between partials and before the AXI
+response, length, id, strobe and last registers were reset, and have not been
+run again since (Known Issues, K12).
 
 6.2 Equivalence
 ---------------
@@ -502,20 +506,21 @@ code and compares every byte of the 512 force records and the trailer with
 the model.
 
 The results of ``make gates`` are given in the following table. The small
-build synthesized to 745,276 cells in 12.5 minutes, and the simulation took
-67 s, compile included. The step ends with the fence interrupt 3,476 cycles
-after the first register write.
+build synthesized to 741,000 cells in 2 minutes on a lightly loaded machine,
+and the simulation took 12 s, compile included. The step ends with the fence
+interrupt 3,476 cycles after the first register write.
 
 .. table:: Gate-level cases
 
    ====================  ======  ==============================================================
    Case                  Result  Outputs unknown
    ====================  ======  ==============================================================
-   reset_from_unknown    fail    in reset: ``s_axil_bresp``, ``s_axil_rresp``, ``m_axi_arid``,
-                                 ``m_axi_arlen``, ``m_axi_awlen``, ``m_axi_wstrb``,
-                                 ``m_axi_wlast``. After reset: the same but for ``m_axi_arid``
-                                 and ``m_axi_arlen`` (Known Issues, K2)
+   reset_from_unknown    pass    none, in reset or after it
    short_step            pass    none, every stored byte equals the model's
    ====================  ======  ==============================================================
 
-Every valid, ready and ``irq`` output is low in reset and known after it.
+The first run of this case found ``s_axil_bresp``, ``s_axil_rresp``,
+``m_axi_arid``, ``m_axi_arlen``, ``m_axi_awlen``, ``m_axi_wstrb`` and
+``m_axi_wlast`` unknown, in the netlist and the RTL alike. Their registers are
+now reset, and the length, strobe and last registers load only with a
+transfer.

@@ -51,5 +51,6 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
+export POST_MACRO_PLACE_TCL  = $(dir $(DESIGN_CONFIG))macro_pins.tcl
 export POST_CTS_TCL          = $(dir $(DESIGN_CONFIG))hold.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corners.tcl

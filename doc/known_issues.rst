@@ -17,12 +17,6 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    ====  ==============================================  ================================================================
    Item  Issue                                           Reason or state
    ====  ==============================================  ================================================================
-   K1    the DMA and scatter layouts fail on router DRC  at the pins of the ``fakeregfile_128x64`` macros the router's M4
-                                                         access wires come within corner and end-of-line spacing of the
-                                                         macro's own M4 power rails, which end 24 nm from the pins. About
-                                                         1,300 violations stay in the DMA and 4,600 in the scatter unit,
-                                                         which also has 12 open wires. The other seven units pass
-                                                         (Verification, section 6.1)
    K2    the force pipeline has no equivalence           the proof of its routed netlist had not ended after 33 minutes of
          verdict                                         its 90-minute budget when its run was stopped, and a new run was
                                                          started on the same netlist (Verification, section 6.2)
@@ -33,10 +27,6 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          the pops of the same cycle                      does not change any result
    K7    one-entry lists issue at about 8 cycles per     no target covers it, and water-box lists are about 100 entries
          list                                            long
-   K12   the unit layouts and proofs predate the last    ``make pnr`` ran before the reduction's pick register was zeroed
-         two RTL changes                                 between partials and before the AXI response, length, id, strobe
-                                                         and last registers were reset. ``make synth`` and ``make gates``
-                                                         ran on the final RTL
    K13   unit inputs are padded with hold buffers        unit ports are timed against the ideal clock while the registers
                                                          behind them see about 190 ps of clock tree, so the layout adds
                                                          about 16,000 hold buffers in the force pipeline. Timing the ports

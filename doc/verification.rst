@@ -439,23 +439,27 @@ picoseconds and times in minutes, synthesis included.
    =================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
    vmd_force_pipe     small build  168,158  10      363.6     43.9     1014.0    16.0     0      28.1     pass
    vmd_list_streamer  small build  143,632  0       484.4     51.7     1073.7    22.1     0      20.8     pass
-   vmd_scatter        4 banks      n/a      48      n/a       n/a      n/a       n/a      4,570  36.6     fail
-   vmd_dma            small build  n/a      16      n/a       n/a      n/a       n/a      1,292  10.9     fail
+   vmd_scatter        4 banks      73,792   48      712.7     63.3     1167.4    17.9     0      4.2      pass
+   vmd_dma            small build  58,450   16      325.6     50.9     1062.8    28.4     0      2.7      pass
    vmd_atom_store     small build  22,379   16      1192.6    100.8    1623.0    19.7     0      5.6      pass
-   vmd_desc_engine    small build  20,988   0       234.4     34.0     1142.3    18.3     0      4.6      pass
-   vmd_gather_sched   small build  14,799   0       640.1     24.5     1181.2    19.8     0      3.2      pass
-   vmd_regs           small build  4,883    0       1041.2    23.6     1364.2    19.1     0      2.0      pass
-   vmd_reduce         small build  8,093    0       545.5     24.7     1542.6    14.6     0      2.6      pass
+   vmd_desc_engine    small build  21,357   0       349.1     36.6     1194.5    21.3     0      2.5      pass
+   vmd_gather_sched   small build  14,677   0       579.4     27.0     1200.7    22.5     0      2.5      pass
+   vmd_regs           small build  4,858    0       1223.8    19.7     1373.3    17.6     0      1.2      pass
+   vmd_reduce         small build  7,055    0       711.1     23.3     1615.5    15.0     0      1.2      pass
    =================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
 
-The DMA and scatter units fail because the router leaves violations at the
-pins of their ``fakeregfile_128x64`` macros (Known Issues, K1), and the wiring
-check also finds 12 open or dangling wires in the scatter unit. Their routed
-layouts hold shorts, so the extraction refuses them and they are not timed.
-The wiring check finds no fault in the other units. These layouts were run before the
-reduction's pick register was zeroed between partials and before the AXI
-response, length, id, strobe and last registers were reset, and have not been
-run again since (Known Issues, K12).
+The M4 obstruction of the ``fakeregfile`` macros leaves a strip open between
+their pins and the ends of their M4 power rails. Where a macro's pins fall on
+an M5 track, the router drops vias onto them whose M4 landing runs into that
+strip, which gave 1,292 violations in the DMA and 4,570 in the scatter unit.
+``pnr/macro_pins.tcl`` therefore moves each such macro after placement so that
+its pins lie midway between M5 tracks, and blocks M5 over the open strip. The
+DMA and scatter rows come from runs with that step, and the wiring check finds
+no fault in any unit. Every row was run on the final RTL of
+its unit. The force pipeline, list streamer and atom store rows come from an
+earlier full run of ``make pnr``, after which their RTL did not change, and
+the other rows from runs of their own ``pnr-<unit>`` targets. The run times
+depend on the load of the shared machine.
 
 6.2 Equivalence
 ---------------
@@ -472,19 +476,17 @@ are given in the following table.
    =================  ======  ========
    vmd_force_pipe     open    > 1,980
    vmd_list_streamer  proved  145
-   vmd_scatter        proved  40
-   vmd_dma            proved  18
+   vmd_scatter        proved  16
+   vmd_dma            proved  14
    vmd_atom_store     proved  5
-   vmd_desc_engine    proved  12
-   vmd_gather_sched   proved  16
-   vmd_regs           proved  5
-   vmd_reduce         proved  6
+   vmd_desc_engine    proved  11
+   vmd_gather_sched   proved  14
+   vmd_regs           proved  4
+   vmd_reduce         proved  4
    =================  ======  ========
 
-The check compares the routed netlist, not the drawn wires, so the DMA and
-scatter netlists are proved although their layouts hold shorts. The proof of
-the force pipeline had not ended after 33 minutes of its 60-minute budget
-when this table was written (Known Issues, K2).
+The proof of the force pipeline had not ended after 33 minutes when its run
+was stopped (Known Issues, K2).
 
 6.3 Gate-level simulation
 -------------------------

@@ -26,6 +26,12 @@ many bursts in flight, and random backpressure on every channel. ``rst_n`` is
 also the AXI reset, so the memory model is reset with the block. Each
 top-level test has a watchdog in clock cycles, and a hang fails it.
 
+A test case that fails and is listed in the Known Issues stays in the suite.
+``dv/tests/known_failures.txt`` names it with its item, and the results
+summary then reports it as known without failing the run. A listed case that
+passes fails the run until its line and its item are removed. The list is
+empty.
+
 2. Reference model
 ==================
 

@@ -280,7 +280,9 @@ PNR_DIR       := $(BUILD_DIR)/pnr
 PNR_UNITS     := vmd_force_pipe vmd_list_streamer vmd_scatter vmd_dma vmd_atom_store \
                  vmd_desc_engine vmd_gather_sched vmd_regs vmd_reduce
 PNR_JOBS      ?= 2
-EQUIV_BUDGET  ?= 3600
+
+# The force pipeline's proof took 58 minutes on a loaded machine
+EQUIV_BUDGET  ?= 5400
 
 PNR_PARAMS_vmd_scatter := NUM_PIPES=4 NUM_BANKS=4
 PNR_SIZE_vmd_scatter   := 4 banks

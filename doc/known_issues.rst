@@ -17,9 +17,6 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    ====  ==============================================  ================================================================
    Item  Issue                                           Reason or state
    ====  ==============================================  ================================================================
-   K2    the force pipeline has no equivalence           the proof of its routed netlist had not ended after 33 minutes of
-         verdict                                         its 90-minute budget when its run was stopped, and a new run was
-                                                         started on the same netlist (Verification, section 6.2)
    K4    the full 4,096-atom step is not part of ``make  it takes several minutes on the simulator, so CI runs a 768-atom
          test``                                          box and ``make test-full`` runs the full one (Verification,
                                                          section 3.2)

@@ -480,7 +480,7 @@ are given in the following table.
    =================  ======  ========
    Unit               Result  Time (s)
    =================  ======  ========
-   vmd_force_pipe     open    > 1,980
+   vmd_force_pipe     proved  3,452
    vmd_list_streamer  proved  145
    vmd_scatter        proved  16
    vmd_dma            proved  14
@@ -491,8 +491,9 @@ are given in the following table.
    vmd_reduce         proved  4
    =================  ======  ========
 
-The proof of the force pipeline had not ended after 33 minutes when its run
-was stopped (Known Issues, K2).
+The force pipeline's proof is the longest, because the layout resized its
+multipliers and swapped their pins. It took 58 minutes on a loaded machine,
+so ``EQUIV_BUDGET`` allows 90.
 
 6.3 Gate-level simulation
 -------------------------

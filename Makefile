@@ -184,9 +184,9 @@ SYNTH_DIR      := $(BUILD_DIR)/synth
 SYNTH_SDC      := syn/vmd.sdc
 SYNTH_THREADS  ?= 4
 SYNTH_RESET    := rst_n
-SYNTH_DEFINES  := VMD_USE_MACROS
+SYNTH_DEFINES  := $(MACRO_DEFINE)
 SYNTH_PLATFORM  = $(FLOW_HOME)/platforms/asap7
-SYNTH_MACROS   := $(sort $(basename $(notdir $(wildcard rtl/macros/*.v))))
+SYNTH_MACROS   := $(basename $(notdir $(MACRO_MODELS)))
 SYNTH_REPORT    = $(PYTHON) syn/synth_report.py
 
 synth_dir     = $(SYNTH_DIR)/$(1)

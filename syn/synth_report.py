@@ -202,15 +202,16 @@ def unit_rows(path, modules, results):
 # ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
-def summarize(folder, units_folder=None):
+def read_units(folder):
     results = read_results(folder)
-    kinds = read_kinds(folder)
-    modules = read_cells(folder, kinds)
-    rows = unit_rows(folder / "cells.rpt", modules, results)
+    modules = read_cells(folder, read_kinds(folder))
+    return results, unit_rows(folder / "cells.rpt", modules, results)
+
+
+def summarize(folder, units_folder=None):
+    results, rows = read_units(folder)
     if units_folder is not None:
-        unit_results = read_results(units_folder)
-        unit_modules = read_cells(units_folder, read_kinds(units_folder))
-        rows = unit_rows(units_folder / "cells.rpt", unit_modules, unit_results)
+        _, rows = read_units(units_folder)
     summary = {
         "name": folder.name,
         "cells": int(results["cells"]),

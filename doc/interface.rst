@@ -164,9 +164,9 @@ The following table lists the registers.
    0x034   ``ERR_ADDR_LO``          RO      0                                             failing descriptor address, bits 31:0
    0x038   ``ERR_ADDR_HI``          RO      0                                             failing descriptor address, bits 63:32
    0x03C   ``RUNS_STARTED``         RO      0                                             RUN_PAIRS descriptors started
-   0x040   ``BOX_X``                RW      0                                             box length x, unsigned, 2^-24 nm
-   0x044   ``BOX_Y``                RW      0                                             box length y
-   0x048   ``BOX_Z``                RW      0                                             box length z
+   0x040   ``BOX_X``                RW      0                                             box vector a, x component (ax), unsigned, 2^-24 nm
+   0x044   ``BOX_Y``                RW      0                                             box vector b, y component (by), unsigned
+   0x048   ``BOX_Z``                RW      0                                             box vector c, z component (cz), unsigned
    0x04C   ``CUTOFF2``              RW      0x00A3D70A                                    cutoff squared, 2^-24 nm^2 (reset 0.64 nm^2)
    0x050   ``FLOOR2``               RW      0                                             table floor, r^2 in 2^-24 nm^2
    0x054   ``CLASS_MAP``            RW      0x005F3015                                    kernel slots per pair class (4.3)
@@ -183,6 +183,9 @@ The following table lists the registers.
    0x09C   ``CNT_GAP_MAX``          RO      0                                             longest gap between issued pairs of back-to-back runs
    0x0A0   ``ENERGY_LO``            RO      0                                             potential energy total, bits 31:0
    0x0A4   ``ENERGY_HI``            RO      0                                             potential energy total, bits 63:32
+   0x0B0   ``BOX_BX``               RW      0                                             box vector b, x component, signed, 2^-24 nm
+   0x0B4   ``BOX_CX``               RW      0                                             box vector c, x component, signed
+   0x0B8   ``BOX_CY``               RW      0                                             box vector c, y component, signed
    ======  =======================  ======  ============================================  =====================================================
 
 ``STATUS.BUSY`` stays set while the ring is stopped with the failing descriptor
@@ -350,9 +353,9 @@ following table gives its fields.
    =======  ======  ==========================================
    Bits     Field   Format
    =======  ======  ==========================================
-   31:0     x       unsigned fraction of the box length, 2^-32
-   63:32    y       as x
-   95:64    z       as x
+   31:0     x       unsigned fraction of box vector a, 2^-32
+   63:32    y       unsigned fraction of box vector b, 2^-32
+   95:64    z       unsigned fraction of box vector c, 2^-32
    101:96   type    0 to 63
    111:102  —       ignored
    127:112  charge  signed, 2^-12 e
@@ -479,23 +482,63 @@ Each pair uses the register values of the run register set of its RUN_PAIRS
 7.2 Geometry
 ------------
 
-For a pair of atoms i and j and each axis a in x, y and z, with L_a the box
-length register:
+The box is a lower-triangular matrix whose rows are the box vectors
+a = (ax, 0, 0), b = (bx, by, 0) and c = (cx, cy, cz). ``BOX_X``, ``BOX_Y`` and
+``BOX_Z`` hold the diagonal ax, by and cz as unsigned values, and ``BOX_BX``,
+``BOX_CX`` and ``BOX_CY`` hold bx, cx and cy as signed two's-complement values,
+all in units of 2^-24 nm. An atom's x, y and z fields are its fractions sx, sy
+and sz of the box vectors, so its position is sx a + sy b + sz c. With the
+three off-diagonal registers at zero the box is orthorhombic.
 
-1. ``u_a = (pos_i,a - pos_j,a) mod 2^32``. The sign ``sgn_a`` is bit 31 of
-   ``u_a``, and the magnitude is ``m_a = 2^32 - u_a`` when ``sgn_a`` is set and
-   ``u_a`` otherwise.
-2. ``d_a = floor(m_a x L_a / 2^32)``, the distance along the axis in units of
-   2^-24 nm.
-3. When any ``d_a`` is 2^28 or more, ``r2 = 2^32 - 1``. Otherwise
-   ``r2 = min(sum over a of floor(d_a^2 / 2^24), 2^32 - 1)``, in 2^-24 nm^2.
+For a pair of atoms i and j the block computes the pair vector (x, y, z) from i
+to j's nearest image in the following steps. Values of steps 2 and 3 are in
+half units of 2^-25 nm.
+
+1. For each axis k in x, y and z, ``u_k = (pos_i,k - pos_j,k) mod 2^32``. The
+   sign ``g_k`` is bit 31 of ``u_k``, and the magnitude is
+   ``m_k = 2^32 - u_k`` when ``g_k`` is set and ``u_k`` otherwise, so
+   ``0 <= m_k <= 2^31``.
+2. For a fraction axis k and a box register R, the term ``T(k, R)`` has the
+   magnitude ``floor(m_k x |R| / 2^31)`` and is negative when ``g_k xor
+   (R < 0)`` is set. The sums are ``z0 = T(z, cz)``,
+   ``y0 = T(y, by) + T(z, cy)`` and
+   ``x0 = T(x, ax) + T(y, bx) + T(z, cx)``.
+3. One shift along b, then one along a. When ``y0 > by``, ``y1 = y0 - 2 by``
+   and ``x1 = x0 - 2 bx``. When ``y0 < -by``, ``y1 = y0 + 2 by`` and
+   ``x1 = x0 + 2 bx``. Otherwise ``y1 = y0`` and ``x1 = x0``. Then
+   ``x2 = x1 - 2 ax`` when ``x1 > ax``, ``x2 = x1 + 2 ax`` when ``x1 < -ax``,
+   and ``x2 = x1`` otherwise. Both comparisons are strict.
+4. The distances along the axes are ``d_x = floor(|x2| / 2)``,
+   ``d_y = floor(|y1| / 2)`` and ``d_z = floor(|z0| / 2)`` in units of
+   2^-24 nm, and ``sgn_x``, ``sgn_y`` and ``sgn_z`` are set when x2, y1 and z0
+   are negative.
+5. When any ``d_k`` is 2^28 or more, ``r2 = 2^32 - 1``. Otherwise
+   ``r2 = min(sum over k of floor(d_k^2 / 2^24), 2^32 - 1)``, in 2^-24 nm^2.
 
 The pair contributes only when ``r2 < CUTOFF2``. A pair at or past the cutoff
 adds zero force, energy and virial and still counts as one contribution to i
-and one to j. Because only magnitudes enter the products and the sign is
-applied last, listing a pair as (j, i) gives exactly the negated force and the
-same energy and virial. ``u_a = 2^31`` is half a box, which the cutoff must
-exclude, so firmware keeps the cutoff below half the shortest box length.
+and one to j.
+
+With the off-diagonal registers at zero, ``d_k = floor(m_k x L_k / 2^32)`` for
+the box length ``L_k`` of axis k, and the shifts never act. A sign only
+matters when its distance is nonzero, so the results are those of an
+orthorhombic box with the same box lengths.
+
+Listing a pair as (j, i) instead of (i, j) negates every term of step 2, and
+with it the pair vector, except on an axis with ``m_k = 2^31``. There both
+listings give the same exact half-box term, and the shifts of step 3 map the two
+vectors onto exact negatives of each other. In either case the (j, i) listing
+gives exactly the negated force and the same energy and virial, because only
+magnitudes enter the products and the sign is applied last.
+
+The result is the minimum image when firmware keeps the box within these
+limits: ``|bx| <= ax / 2``, ``|cx| <= ax / 2``, ``|cy| <= by / 2``, and a
+cutoff below half of the shortest of ax, by and cz. One shift per axis then
+always reaches the region ``|x| <= ax / 2``, ``|y| <= by / 2`` and
+``|z| <= cz / 2``, which holds the nearest image of every pair inside the
+cutoff. The block does not check the limits. Outside them it computes the same
+arithmetic, which stays deterministic and antisymmetric, but the vector need
+not be that of the nearest image.
 
 7.3 Segment index
 -----------------
@@ -628,6 +671,7 @@ resource.
    ``CTRL.ABORT`` written while an abort runs         ignored
    register write and read in the same cycle          order free, each completes
    run registers written while a run is in flight     the run keeps the values it sampled
+   run registers written while a run waits to start   the run may sample any mix of old and new values
    LOAD_TABLE or LOAD_TYPES while runs are in flight  waits for the runs, so runs see the old table
    ``IRQ_STATUS`` cleared as the engine sets the bit  the bit stays set
    a counter cleared as it counts                     the counter reads zero after the clear
@@ -636,14 +680,18 @@ resource.
 8.3 Run registers
 -----------------
 
-``BOX_X``, ``BOX_Y``, ``BOX_Z``, ``CUTOFF2``, ``FLOOR2`` and ``CLASS_MAP`` are
-sampled into one of two run register sets when a RUN_PAIRS starts, together
-with its energy and virial flags and the number of loaded types. A run starts
+``BOX_X``, ``BOX_Y``, ``BOX_Z``, ``BOX_BX``, ``BOX_CX``, ``BOX_CY``,
+``CUTOFF2``, ``FLOOR2`` and ``CLASS_MAP`` are sampled into one of two run
+register sets when a RUN_PAIRS starts, together with its energy and virial
+flags and the number of loaded types. A run starts
 after the doorbell write that handed it over, once the run before the previous
 one has left the pipelines, and increments ``RUNS_STARTED`` when it does.
-Firmware that changes these registers for a later run writes them after
+Firmware writes these registers only while no handed-over RUN_PAIRS waits to
+start. Firmware that changes them for a later run therefore writes them after
 ``RUNS_STARTED`` shows that the run before it has started and before the
-doorbell write of the later run.
+doorbell write of the later run. Each register is written by an access of its own,
+so a run that starts while they are being rewritten may take some old and some
+new values, and a box mixed in this way can break the limits of section 7.2.
 
 8.4 Run activity
 ----------------

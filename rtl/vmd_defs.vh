@@ -206,7 +206,11 @@ localparam RUN_VIRIAL_BIT  = 185;
 localparam RUN_TOP_LSB     = 186;
 localparam RUN_TOP_W       = 6;
 localparam RUN_NTYPES_LSB  = 192;
-localparam RUN_SET_W       = 199;
+localparam RUN_TILT_LSB    = 199;
+localparam RUN_BOX_BX_LSB  = 199;
+localparam RUN_BOX_CX_LSB  = 231;
+localparam RUN_BOX_CY_LSB  = 263;
+localparam RUN_SET_W       = 295;
 
 // ----------------------------------------------------------------------------
 // Latencies
@@ -260,6 +264,9 @@ localparam REG_CNT_STALL_CREDIT = 12'h098;
 localparam REG_CNT_GAP_MAX  = 12'h09C;
 localparam REG_ENERGY_LO    = 12'h0A0;
 localparam REG_ENERGY_HI    = 12'h0A4;
+localparam REG_BOX_BX       = 12'h0B0;
+localparam REG_BOX_CX       = 12'h0B4;
+localparam REG_BOX_CY       = 12'h0B8;
 
 localparam ID_VALUE         = 32'h564D4401;
 localparam CUTOFF2_RESET    = 32'h00A3D70A;

@@ -8,7 +8,12 @@ of rtl/ and never to the product.
 
 draw   adds rows to the table: lines picked with shuf from control and
        datapath units, each given the first operator of OPERATORS that a
-       seeded shuf picks among those that apply to it.
+       seeded shuf picks among those that apply to it. With --since REV only
+       the lines added or changed since that revision are drawn from.
+follow moves the line number of a row whose text now stands on another line
+       of its file. Where the text stands several times, the row keeps its
+       rank among them at --base. A row whose text is gone stays as it is and
+       fails.
 run    applies each row to a copy of the tree and runs the row's test on it.
        A row that verdicts.tsv marks equivalent or waived is not run.
 prove  runs the equivalence job that verdicts.tsv names for each row marked
@@ -91,14 +96,33 @@ def unit_of(path):
     return None, None
 
 
-def candidates(kind):
+def changed_lines(path, since):
+    """Line numbers of a file that git shows as added or changed since a revision."""
+    out = subprocess.run(
+        ["git", "diff", "--unified=0", since, "--", str(path.relative_to(ROOT))],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.M):
+        first = int(start)
+        numbers.update(range(first, first + (int(count) if count else 1)))
+    return numbers
+
+
+def candidates(kind, since=None):
     rows = []
     for path in sorted((ROOT / "rtl").glob("vmd_*.v")):
         k, test = unit_of(path)
         if k != kind:
             continue
+        allowed = changed_lines(path, since) if since else None
         for number, text in enumerate(path.read_text().splitlines(), 1):
             if SKIP.match(text) or not text.strip():
+                continue
+            if allowed is not None and number not in allowed:
                 continue
             code = text.split("//")[0]
             if any(re.search(p, code) for _, p, _ in OPERATORS):
@@ -158,7 +182,7 @@ def draw(args):
     taken = {(r["file"], r["line"]) for r in rows}
     next_id = 1 + max((int(r["id"][1:]) for r in rows), default=0)
     for kind, count in (("control", args.control), ("datapath", args.datapath)):
-        pool = [c for c in candidates(kind) if tuple(c.split(":")[:2]) not in taken]
+        pool = [c for c in candidates(kind, args.since) if tuple(c.split(":")[:2]) not in taken]
         for pick in shuf(pool, count, args.seed + (0 if kind == "control" else 1)):
             file, line, test = pick.split(":")
             text = (ROOT / file).read_text().splitlines()[int(line) - 1]
@@ -180,6 +204,33 @@ def draw(args):
             next_id += 1
     write_table(rows)
     print(f"{len(rows)} rows in the table")
+
+
+def follow(args):
+    rows = read_table()
+    status = 0
+    for row in rows:
+        lines = [line.strip() for line in (ROOT / row["file"]).read_text().splitlines()]
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            continue
+        places = [k + 1 for k, text in enumerate(lines) if text == row["old"]]
+        # A text that stands several times keeps its rank among them at the base revision
+        before = subprocess.run(
+            ["git", "show", f"{args.base}:{row['file']}"], cwd=ROOT, capture_output=True, text=True, check=True
+        ).stdout.splitlines()
+        if len(places) > 1 and number <= len(before) and before[number - 1].strip() == row["old"]:
+            rank = sum(1 for text in before[: number - 1] if text.strip() == row["old"])
+            same = sum(1 for text in before if text.strip() == row["old"])
+            places = [places[rank]] if same == len(places) else places
+        if len(places) == 1:
+            print(f"{row['id']} {row['file']} line {number} -> {places[0]}")
+            row["line"] = str(places[0])
+        else:
+            print(f"{row['id']} {row['file']} line {number}: text found {len(places)} times, row left as it is")
+            status = 1
+    write_table(rows)
+    return status
 
 
 def copy_tree(destination, row=None):
@@ -298,6 +349,9 @@ def main():
     p_draw.add_argument("--control", type=int, default=15)
     p_draw.add_argument("--datapath", type=int, default=15)
     p_draw.add_argument("--seed", type=int, default=2026)
+    p_draw.add_argument("--since", default=None)
+    p_follow = sub.add_parser("follow")
+    p_follow.add_argument("--base", default="HEAD")
     for name in ("run", "prove"):
         p_check = sub.add_parser(name)
         p_check.add_argument("ids", nargs="*")
@@ -306,6 +360,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "follow":
+        return follow(args)
     return run(args) if args.command == "run" else prove(args)
 
 

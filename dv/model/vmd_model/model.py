@@ -55,6 +55,9 @@ REGISTERS = {
     0x09C: ("CNT_GAP_MAX", RO, 0, 0xFFFFFFFF),
     0x0A0: ("ENERGY_LO", RO, 0, 0xFFFFFFFF),
     0x0A4: ("ENERGY_HI", RO, 0, 0xFFFFFFFF),
+    0x0B0: ("BOX_BX", RW, 0, 0xFFFFFFFF),
+    0x0B4: ("BOX_CX", RW, 0, 0xFFFFFFFF),
+    0x0B8: ("BOX_CY", RW, 0, 0xFFFFFFFF),
 }
 OFFSET = {name: offset for offset, (name, _, _, _) in REGISTERS.items()}
 COUNTERS = ("CNT_BUSY", "CNT_RUN", "CNT_ISSUE", "CNT_STALL_BANK", "CNT_STALL_EMPTY", "CNT_STALL_CREDIT",
@@ -131,6 +134,43 @@ def _horner(coef, t):
     return h
 
 
+def _term(magnitude, sign, register):
+    term = (magnitude * abs(register)) >> 31
+    return np.where((sign ^ int(register < 0)) == 1, -term, term)
+
+
+def batch_geometry(frac_i, frac_j, box, tilt=(0, 0, 0)):
+    """Distances (2^-24 nm) and signs of section 7.2 for (n, 3) fraction arrays.
+
+    m x |R| stays below 2^63 and every sum and shift below 2^36, so int64 holds
+    every step for any register values.
+    """
+    ax, by, cz = (int(v) for v in box)
+    bx, cx, cy = (int(v) for v in tilt)
+    diff = (np.asarray(frac_i, dtype=np.int64) - np.asarray(frac_j, dtype=np.int64)) & MASK32
+    sign = diff >> 31
+    magnitude = np.where(sign == 1, (1 << 32) - diff, diff)
+    mx, my, mz = magnitude[:, 0], magnitude[:, 1], magnitude[:, 2]
+    gx, gy, gz = sign[:, 0], sign[:, 1], sign[:, 2]
+
+    # fraction times box matrix
+    z0 = _term(mz, gz, cz)
+    y0 = _term(my, gy, by) + _term(mz, gz, cy)
+    x0 = _term(mx, gx, ax) + _term(my, gy, bx) + _term(mz, gz, cx)
+
+    # shift along b, then along a
+    b_shift = np.where(y0 > by, -1, np.where(y0 < -by, 1, 0))
+    y1 = y0 + b_shift * (2 * by)
+    x1 = x0 + b_shift * (2 * bx)
+    a_shift = np.where(x1 > ax, -1, np.where(x1 < -ax, 1, 0))
+    x2 = x1 + a_shift * (2 * ax)
+
+    # a zero component keeps the sign of its diagonal term, as numeric.geometry
+    vector = np.stack([x2, y1, z0], axis=1)
+    signs = np.where(vector == 0, sign, (vector < 0).astype(np.int64))
+    return np.abs(vector) >> 1, signs
+
+
 @dataclass
 class PairBatch:
     inside: np.ndarray      # (n,) bool
@@ -149,13 +189,9 @@ def evaluate_batch(frac_i, frac_j, type_i, type_j, charge_i, charge_j, classes, 
     matrices that already hold zero past the run's ntypes.
     """
     count = len(classes)
-    box = np.asarray(run.box, dtype=np.int64)
 
     # geometry
-    diff = (frac_i - frac_j) & MASK32
-    signs = diff >> 31
-    magnitude = np.where(signs == 1, (1 << 32) - diff, diff)
-    dist = (magnitude * box[None, :]) >> 32
+    dist, signs = batch_geometry(frac_i, frac_j, run.box, run.tilt)
     far = np.any(dist >= numeric.DIST_LIMIT, axis=1)
     near_dist = np.where(far[:, None], 0, dist)
     r2 = np.minimum(np.sum((near_dist * near_dist) >> 24, axis=1), numeric.R2_MAX)
@@ -649,6 +685,7 @@ class VmdModel:
     def run_registers(self, desc):
         return numeric.RunRegisters(
             box=(self.regs["BOX_X"], self.regs["BOX_Y"], self.regs["BOX_Z"]),
+            tilt=tuple(numeric.to_signed(self.regs[name], 32) for name in ("BOX_BX", "BOX_CX", "BOX_CY")),
             cutoff2=self.regs["CUTOFF2"],
             floor2=self.regs["FLOOR2"],
             class_map=self.regs["CLASS_MAP"],

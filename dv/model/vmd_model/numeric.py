@@ -63,27 +63,67 @@ def bitlength(value):
 # -----------------------------------------------------------------------------
 # Geometry
 # -----------------------------------------------------------------------------
-def axis_distance(pos_i, pos_j, box):
-    """Distance along one axis (2^-24 nm) and the sign of pos_i - pos_j."""
+def fraction_delta(pos_i, pos_j):
+    """Magnitude m (0 to 2^31) and sign g of pos_i - pos_j modulo 2^32."""
     diff = (pos_i - pos_j) & ((1 << POS_BITS) - 1)
     sign = diff >> (POS_BITS - 1)
     magnitude = (1 << POS_BITS) - diff if sign else diff
-    return (magnitude * box) >> POS_BITS, sign
+    return magnitude, sign
 
 
-def geometry(pos_i, pos_j, box):
-    """Per-axis distances, signs and r^2 (2^-24 nm^2) of a pair."""
-    dist = []
-    signs = []
-    for axis in range(3):
-        d, sign = axis_distance(pos_i[axis], pos_j[axis], box[axis])
-        dist.append(d)
-        signs.append(sign)
+def box_term(magnitude, sign, register):
+    """T(k, R) in 2^-25 nm, rounded on the magnitude before the sign is applied."""
+    term = (magnitude * abs(register)) >> (POS_BITS - 1)
+    return -term if sign ^ (register < 0) else term
+
+
+def pair_vector(pos_i, pos_j, box, tilt=(0, 0, 0)):
+    """(x2, y1, z0) of steps 1 to 3 (2^-25 nm) and the diagonal signs g."""
+    ax, by, cz = box
+    bx, cx, cy = tilt
+    mx, gx = fraction_delta(pos_i[0], pos_j[0])
+    my, gy = fraction_delta(pos_i[1], pos_j[1])
+    mz, gz = fraction_delta(pos_i[2], pos_j[2])
+
+    # fraction times box matrix
+    z0 = box_term(mz, gz, cz)
+    y0 = box_term(my, gy, by) + box_term(mz, gz, cy)
+    x0 = box_term(mx, gx, ax) + box_term(my, gy, bx) + box_term(mz, gz, cx)
+
+    # shift along b
+    if y0 > by:
+        y1, x1 = y0 - 2 * by, x0 - 2 * bx
+    elif y0 < -by:
+        y1, x1 = y0 + 2 * by, x0 + 2 * bx
+    else:
+        y1, x1 = y0, x0
+
+    # shift along a
+    if x1 > ax:
+        x2 = x1 - 2 * ax
+    elif x1 < -ax:
+        x2 = x1 + 2 * ax
+    else:
+        x2 = x1
+    return (x2, y1, z0), (gx, gy, gz)
+
+
+def geometry(pos_i, pos_j, box, tilt=(0, 0, 0)):
+    """Per-axis distances (2^-24 nm), signs and r^2 (2^-24 nm^2) of a pair.
+
+    box holds BOX_X/Y/Z (ax, by, cz) and tilt the signed (bx, cx, cy).
+    """
+    vector, diagonal_signs = pair_vector(pos_i, pos_j, box, tilt)
+    dist = tuple(abs(v) >> 1 for v in vector)
+
+    # A zero component keeps the sign of its diagonal term, as in release 1.0.
+    # No result depends on the sign of a zero distance.
+    signs = tuple((1 if v < 0 else 0) if v else g for v, g in zip(vector, diagonal_signs))
     if any(d >= DIST_LIMIT for d in dist):
         r2 = R2_MAX
     else:
         r2 = min(sum((d * d) >> 24 for d in dist), R2_MAX)
-    return tuple(dist), tuple(signs), r2
+    return dist, signs, r2
 
 
 # -----------------------------------------------------------------------------
@@ -273,6 +313,7 @@ class RunRegisters:
     energy: bool
     virial: bool
     ntypes: int
+    tilt: tuple = (0, 0, 0)         # BOX_BX, BOX_CX, BOX_CY as signed values
 
 
 @dataclass(frozen=True)
@@ -296,7 +337,7 @@ def evaluate_pair(atom_i, atom_j, pair_class, run, tables, type_entries):
     tables[slot] is a list of 256 Segment values, type_entries the packed
     (C6, C12) list. Energy and virial are zero when the run flag is clear.
     """
-    dist, signs, r2 = geometry(atom_i[:3], atom_j[:3], run.box)
+    dist, signs, r2 = geometry(atom_i[:3], atom_j[:3], run.box, run.tilt)
     if r2 >= run.cutoff2:
         return PairResult(False, (0, 0, 0), (False,) * 3, 0, ZERO_VIRIAL, False, False, 0)
 

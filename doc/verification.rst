@@ -405,10 +405,10 @@ force stage.
 The run takes about 64 CPU minutes, most of them in compiling the three
 top-level models, and took 24 minutes on 8 cores shared with other jobs.
 
-6. Sign-off
+7. Sign-off
 ===========
 
-6.1 Unit layouts
+7.1 Unit layouts
 ----------------
 
 The small build synthesizes to about 745,000 cells (``make gates``) and the
@@ -467,7 +467,7 @@ earlier full run of ``make pnr``, after which their RTL did not change, and
 the other rows from runs of their own ``pnr-<unit>`` targets. The run times
 depend on the load of the shared machine.
 
-6.2 Equivalence
+7.2 Equivalence
 ---------------
 
 ``make pnr`` then proves every routed netlist equal to the RTL of its unit,
@@ -495,7 +495,7 @@ The force pipeline's proof is the longest, because the layout resized its
 multipliers and swapped their pins. It took 58 minutes on a loaded machine,
 so ``EQUIV_BUDGET`` allows 90.
 
-6.3 Gate-level simulation
+7.3 Gate-level simulation
 -------------------------
 
 ``make gates`` synthesizes the small build and runs the testbench

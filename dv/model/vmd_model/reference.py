@@ -52,6 +52,53 @@ def slot_energy_and_scalar(physics, slot, r):
     raise ValueError(slot)
 
 
+# -----------------------------------------------------------------------------
+# Nearest image
+# -----------------------------------------------------------------------------
+POSITION_SCALE = 2.0 ** 32
+
+# the unshifted image comes first, so a tie keeps it (argmin takes the first)
+IMAGE_SHIFTS = np.array(
+    [(0, 0, 0)] + [(na, nb, nc) for na in (-1, 0, 1) for nb in (-1, 0, 1) for nc in (-1, 0, 1)
+                   if (na, nb, nc) != (0, 0, 0)],
+    dtype=np.float64)
+
+
+def box_matrix(box, tilt=(0, 0, 0)):
+    """Rows a, b and c of the lower-triangular box, in the unit of the arguments."""
+    ax, by, cz = (float(v) for v in box)
+    bx, cx, cy = (float(v) for v in tilt)
+    return np.array([[ax, 0.0, 0.0], [bx, by, 0.0], [cx, cy, cz]])
+
+
+def fraction_difference(frac_i, frac_j):
+    """frac_i - frac_j modulo 2^32 as a signed fraction in [-1/2, 1/2)."""
+    diff = (np.asarray(frac_i, dtype=np.int64) - np.asarray(frac_j, dtype=np.int64)) % (1 << 32)
+    return np.where(diff >= (1 << 31), diff - (1 << 32), diff).astype(np.float64) / POSITION_SCALE
+
+
+def nearest_image(sigma, matrix, chunk=1 << 16):
+    """Shortest of the 27 images of the fraction differences sigma @ matrix."""
+    base = sigma @ matrix
+    images = IMAGE_SHIFTS @ matrix
+    best = np.empty_like(base)
+    for start in range(0, len(base), chunk):
+        candidates = base[start:start + chunk, None, :] + images[None, :, :]
+        r2 = np.einsum("nik,nik->ni", candidates, candidates)
+        pick = np.argmin(r2, axis=1)
+        best[start:start + chunk] = candidates[np.arange(len(pick)), pick]
+    return best
+
+
+def pair_vectors(system, pair_i, pair_j):
+    """Cartesian nearest-image vectors r_i - r_j (nm) of listed pairs."""
+    sigma = fraction_difference(system.frac[pair_i], system.frac[pair_j])
+    return nearest_image(sigma, system.box_matrix_nm)
+
+
+# -----------------------------------------------------------------------------
+# Pair sums
+# -----------------------------------------------------------------------------
 @dataclass
 class ReferenceResult:
     forces: np.ndarray      # (N, 3) kJ mol^-1 nm^-1
@@ -71,13 +118,7 @@ def evaluate(system, pair_i, pair_j, pair_class, physics, cutoff2, floor2=0, cla
     pair_i = np.asarray(pair_i, dtype=np.int64)
     pair_j = np.asarray(pair_j, dtype=np.int64)
     pair_class = np.asarray(pair_class, dtype=np.int64)
-    box = system.box_nm
-
-    # Minimum image from the 32-bit fractions
-    frac = system.frac.astype(np.int64)
-    diff = (frac[pair_i] - frac[pair_j]) % (1 << 32)
-    diff = np.where(diff >= (1 << 31), diff - (1 << 32), diff).astype(np.float64)
-    rvec = diff / 2.0 ** 32 * box
+    rvec = pair_vectors(system, pair_i, pair_j)
     r2 = np.sum(rvec * rvec, axis=1)
 
     area = 2.0 ** -24

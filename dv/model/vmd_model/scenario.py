@@ -9,6 +9,9 @@ from . import image, numeric, system as water, tables
 DEFAULT_CUTOFF2 = 0x00A3D70A
 DEFAULT_CLASS_MAP = 0x005F3015
 
+# smallest reduced box that holds the default cutoff in both skewed shapes
+SKEWED_REDUCED_ATOMS = 820
+
 
 class Ring:
     """Descriptor ring in memory, written ahead of the doorbell."""
@@ -112,9 +115,11 @@ def step_descriptors(buffers, atom_count, ntypes, energy=True, virial=True, clea
     return descs
 
 
-def water_step(atoms, seed, cutoff2=DEFAULT_CUTOFF2, list_cutoff=0.8):
-    """Water box, its half list and tables for the given cutoff."""
-    box = water.water_box(atoms, seed=seed)
+def water_step(atoms, seed, cutoff2=DEFAULT_CUTOFF2, list_cutoff=0.8, shape="ortho"):
+    """Water box of a shape in system.SHAPES, its half list and tables for the given cutoff."""
+    box = water.water_box(atoms, seed=seed, shape=shape)
+    if shape != "ortho" and not box.within_limits(list_cutoff, cutoff2):
+        raise ValueError("a %s box of %d atoms is too small for the cutoff" % (shape, atoms))
     nlist = water.half_list(box, list_cutoff)
     table_set = tables.generate(cutoff2, c6_unit=box.c6_unit, c12_unit=box.c12_unit)
     return box, nlist, table_set
@@ -122,3 +127,9 @@ def water_step(atoms, seed, cutoff2=DEFAULT_CUTOFF2, list_cutoff=0.8):
 
 def used_slots(class_map=DEFAULT_CLASS_MAP):
     return sorted(numeric.slots_in_use(class_map))
+
+
+def box_register_writes(box):
+    """(register, value) writes of every box register of a water box, off-diagonals included."""
+    names = ("BOX_X", "BOX_Y", "BOX_Z", "BOX_BX", "BOX_CX", "BOX_CY")
+    return list(zip(names, tuple(box.box_reg) + box.tilt_register_words()))

@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import numeric, tables
+from . import numeric, reference, tables
 
 # -----------------------------------------------------------------------------
 # Force field
@@ -37,6 +37,17 @@ HEAVY_CONTACT   = 0.26       # nm, closest approach of two LJ sites when placing
 MIN_CONTACT     = 0.16       # nm, closest approach of any other two atoms
 
 POSITION_SCALE = 2.0 ** 32
+
+# Box vectors of the triclinic shapes per unit length d, in lower-triangular form
+SHAPES = {
+    "ortho": None,
+    "dodecahedron": ((1.0, 0.0, 0.0),
+                     (0.0, 1.0, 0.0),
+                     (0.5, 0.5, math.sqrt(2.0) / 2.0)),
+    "octahedron": ((1.0, 0.0, 0.0),
+                   (1.0 / 3.0, 2.0 * math.sqrt(2.0) / 3.0, 0.0),
+                   (-1.0 / 3.0, math.sqrt(2.0) / 3.0, math.sqrt(6.0) / 3.0)),
+}
 
 
 def lj_coefficients(type_a, type_b):
@@ -71,17 +82,49 @@ class System:
     molecules: list = field(default_factory=list)
     excluded: set = field(default_factory=set)
     scaled14: set = field(default_factory=set)
+    tilt_reg: tuple = (0, 0, 0)     # BOX_BX/CX/CY register values, signed
+    shape: str = "ortho"
 
     @property
     def count(self):
         return len(self.types)
 
     @property
+    def orthorhombic(self):
+        return not any(self.tilt_reg)
+
+    @property
     def box_nm(self):
+        """Diagonal ax, by and cz."""
         return np.array(self.box_reg, dtype=np.float64) * tables.LENGTH_UNIT
 
+    @property
+    def box_matrix_nm(self):
+        """Rows a, b and c."""
+        return reference.box_matrix(self.box_reg, self.tilt_reg) * tables.LENGTH_UNIT
+
+    def tilt_register_words(self):
+        """BOX_BX, BOX_CX and BOX_CY as unsigned 32-bit register words."""
+        return tuple(v & 0xFFFFFFFF for v in self.tilt_reg)
+
+    def within_limits(self, cutoff_nm, cutoff2=None):
+        """Skew limits of the geometry and a cutoff below half the shortest diagonal.
+
+        With the CUTOFF2 value given, a pair half a diagonal apart must also
+        fall outside the cutoff after the distance is truncated to 2^-24 nm.
+        """
+        ax, by, cz = self.box_reg
+        bx, cx, cy = self.tilt_reg
+        skew = 2 * abs(bx) <= ax and 2 * abs(cx) <= ax and 2 * abs(cy) <= by
+        inside = 2.0 * cutoff_nm < min(self.box_reg) * tables.LENGTH_UNIT
+        if cutoff2 is not None:
+            inside = inside and all(cutoff2 <= ((length >> 1) ** 2 >> 24) for length in self.box_reg)
+        return skew and inside
+
     def positions_nm(self):
-        return self.frac.astype(np.float64) / POSITION_SCALE * self.box_nm
+        if self.orthorhombic:
+            return self.frac.astype(np.float64) / POSITION_SCALE * self.box_nm
+        return (self.frac.astype(np.float64) / POSITION_SCALE) @ self.box_matrix_nm
 
     def charges_e(self):
         return self.charges.astype(np.float64) * tables.CHARGE_UNIT
@@ -159,13 +202,26 @@ def random_rotation(rng):
     ])
 
 
-def _clearance(points, kinds, placed, placed_kinds, box):
-    """Smallest ratio of distance to the required contact over placed atoms."""
+def _clearance(points, kinds, placed, placed_kinds, box, matrix=None):
+    """Smallest ratio of distance to the required contact over placed atoms.
+
+    Without a box matrix the box is orthorhombic with the lengths in box.
+    """
     if len(placed) == 0:
         return np.inf
     centre = points.mean(axis=0)
     delta = placed - centre
-    delta -= box * np.rint(delta / box)
+    if matrix is None:
+        delta -= box * np.rint(delta / box)
+    else:
+        # every image is at least |sigma_k| plane spacings away, which rules out most atoms
+        inverse = np.linalg.inv(matrix)
+        sigma = delta @ inverse
+        sigma -= np.rint(sigma)
+        spacing = 1.0 / np.linalg.norm(inverse, axis=0)
+        close = np.max(np.abs(sigma) * spacing, axis=1) < 0.7
+        delta = reference.nearest_image(sigma[close], matrix)
+        placed_kinds = placed_kinds[close]
     near = np.einsum("ij,ij->i", delta, delta) < 0.7 * 0.7
     near_delta = delta[near]
     near_heavy = placed_kinds[near] != TYPE_HW
@@ -182,13 +238,37 @@ def _clearance(points, kinds, placed, placed_kinds, box):
 # -----------------------------------------------------------------------------
 # Water box
 # -----------------------------------------------------------------------------
-def water_box(atoms=4096, seed=1, chains=None, density=ATOM_DENSITY):
+def shape_registers(shape, volume_nm3):
+    """BOX_X/Y/Z and BOX_BX/CX/CY of a box shape with the given volume.
+
+    The diagonals of a skewed shape are rounded to even values, so that an
+    off-diagonal of exactly half a diagonal stays exact, and every
+    off-diagonal is limited to half its diagonal in integers.
+    """
+    if SHAPES[shape] is None:
+        length = volume_nm3 ** (1.0 / 3.0)
+        return (int(round(length / tables.LENGTH_UNIT)),) * 3, (0, 0, 0)
+    vectors = np.array(SHAPES[shape])
+    scale = (volume_nm3 / np.prod(np.diag(vectors))) ** (1.0 / 3.0) / tables.LENGTH_UNIT
+    box_reg = tuple(2 * int(round(scale * vectors[k, k] / 2.0)) for k in range(3))
+    ax, by, _ = box_reg
+    tilt_reg = []
+    for (row, col), limit in zip(((1, 0), (2, 0), (2, 1)), (ax // 2, ax // 2, by // 2)):
+        value = int(round(scale * vectors[row, col]))
+        tilt_reg.append(max(-limit, min(limit, value)))
+    return box_reg, tuple(tilt_reg)
+
+
+def water_box(atoms=4096, seed=1, chains=None, density=ATOM_DENSITY, shape="ortho"):
     """Rigid TIP3P waters and a few 4-site chains at water density.
 
     The chains (CH3-CH2-CH2-CH3) carry the 1-2 and 1-3 exclusions and one
     scaled 1-4 pair each. Their count is the smallest that makes the water
     atoms a multiple of three (4,096 atoms: 1,360 waters and 4 chains).
+    shape is "ortho" (a cube), "dodecahedron" or "octahedron" (SHAPES).
     """
+    if shape not in SHAPES:
+        raise ValueError("unknown box shape %r" % shape)
     rng = np.random.default_rng(seed)
     if chains is None:
         chains = next(c for c in range(1, 4) if (atoms - 4 * c) % 3 == 0)
@@ -198,9 +278,9 @@ def water_box(atoms=4096, seed=1, chains=None, density=ATOM_DENSITY):
         raise ValueError("atom count does not split into waters and chains")
     waters = (atoms - 4 * chains) // 3
 
-    length = (atoms / density) ** (1.0 / 3.0)
-    box_reg = (int(round(length / tables.LENGTH_UNIT)),) * 3
+    box_reg, tilt_reg = shape_registers(shape, atoms / density)
     box = np.array(box_reg, dtype=np.float64) * tables.LENGTH_UNIT
+    matrix = None if shape == "ortho" else reference.box_matrix(box_reg, tilt_reg) * tables.LENGTH_UNIT
 
     sites_needed = waters + 2 * chains
     per_axis = math.ceil(sites_needed ** (1.0 / 3.0))
@@ -209,7 +289,10 @@ def water_box(atoms=4096, seed=1, chains=None, density=ATOM_DENSITY):
     spacing = box / per_axis
     grid = np.stack(np.meshgrid(*[np.arange(per_axis)] * 3, indexing="ij"), axis=-1).reshape(-1, 3)
     order = rng.permutation(len(grid))
-    sites = (grid[order] + 0.5) * spacing
+    if matrix is None:
+        sites = (grid[order] + 0.5) * spacing
+    else:
+        sites = ((grid[order] + 0.5) / per_axis) @ matrix
 
     positions = []
     types = []
@@ -231,7 +314,8 @@ def water_box(atoms=4096, seed=1, chains=None, density=ATOM_DENSITY):
                 needed *= 0.97
             centre = sites[site % len(sites)] + rng.uniform(-0.03, 0.03, size=3)
             points = centre + shape @ random_rotation(rng).T
-            if _clearance(points, kinds, placed[:placed_count], placed_kinds[:placed_count], box) >= needed:
+            clearance = _clearance(points, kinds, placed[:placed_count], placed_kinds[:placed_count], box, matrix)
+            if clearance >= needed:
                 break
         else:
             raise RuntimeError("could not place a molecule")
@@ -264,7 +348,8 @@ def water_box(atoms=4096, seed=1, chains=None, density=ATOM_DENSITY):
         idx = place(water_shape(), [TYPE_OW, TYPE_HW, TYPE_HW], [q_o, q_h, q_h])
         excluded.update({(idx[0], idx[1]), (idx[0], idx[2]), (idx[1], idx[2])})
 
-    frac = np.mod(np.floor(np.array(positions) / box * POSITION_SCALE), POSITION_SCALE).astype(np.uint64)
+    fractions = np.array(positions) / box if matrix is None else np.array(positions) @ np.linalg.inv(matrix)
+    frac = np.mod(np.floor(fractions * POSITION_SCALE), POSITION_SCALE).astype(np.uint64)
     c6_unit, c12_unit, c6, c12 = quantize_types()
     return System(
         box_reg=box_reg,
@@ -279,6 +364,8 @@ def water_box(atoms=4096, seed=1, chains=None, density=ATOM_DENSITY):
         molecules=molecules,
         excluded=excluded,
         scaled14=scaled14,
+        tilt_reg=tilt_reg,
+        shape=shape,
     )
 
 
@@ -315,6 +402,8 @@ class NeighborList:
 
 def find_pairs(system, cutoff_nm):
     """Every unordered pair closer than cutoff_nm, by cell lists (i < j)."""
+    if not system.orthorhombic:
+        return find_pairs_skewed(system, cutoff_nm)
     pos = system.positions_nm()
     box = system.box_nm
     cells = np.maximum(1, np.floor(box / cutoff_nm).astype(int))
@@ -349,6 +438,57 @@ def find_pairs(system, cutoff_nm):
     j = np.concatenate(found_j)
     order = np.lexsort((j, i))
     return i[order], j[order]
+
+
+def find_pairs_skewed(system, cutoff_nm):
+    """Pairs of a triclinic box whose nearest image is closer than cutoff_nm.
+
+    Cells are slices of the fractions at least cutoff_nm thick across, so the
+    nearest image of a pair inside the cutoff lies in a neighbouring cell.
+    """
+    matrix = system.box_matrix_nm
+    width = 1.0 / np.linalg.norm(np.linalg.inv(matrix), axis=0)
+    cells = np.maximum(1, np.floor(width / cutoff_nm).astype(int))
+    frac = system.frac.astype(np.int64)
+    cell_of = (frac * cells[None, :]) >> 32
+    flat = (cell_of[:, 0] * cells[1] + cell_of[:, 1]) * cells[2] + cell_of[:, 2]
+    order = np.argsort(flat, kind="stable")
+    starts = np.searchsorted(flat[order], np.arange(int(np.prod(cells)) + 1))
+    members = [order[starts[c]:starts[c + 1]] for c in range(int(np.prod(cells)))]
+
+    found_i = []
+    found_j = []
+    for home_index, home in enumerate(members):
+        if len(home) == 0:
+            continue
+        cx, rest = divmod(home_index, cells[1] * cells[2])
+        cy, cz = divmod(rest, cells[2])
+        neighbours = {(((cx + dx) % cells[0]) * cells[1] + (cy + dy) % cells[1]) * cells[2] + (cz + dz) % cells[2]
+                      for dx in (-1, 0, 1) for dy in (-1, 0, 1) for dz in (-1, 0, 1)}
+        other = np.concatenate([members[n] for n in sorted(neighbours)])
+        a, b = np.nonzero(home[:, None] < other[None, :])
+        pair_i, pair_j = home[a], other[b]
+
+        # every image is at least |sigma_k| plane spacings away
+        sigma = reference.fraction_difference(frac[pair_i], frac[pair_j])
+        maybe = np.max(np.abs(sigma) * width, axis=1) < cutoff_nm
+        pair_i, pair_j = pair_i[maybe], pair_j[maybe]
+        rvec = reference.nearest_image(sigma[maybe], matrix)
+        close = np.sum(rvec * rvec, axis=1) < cutoff_nm * cutoff_nm
+        found_i.append(pair_i[close])
+        found_j.append(pair_j[close])
+    i = np.concatenate(found_i)
+    j = np.concatenate(found_j)
+    order = np.lexsort((j, i))
+    return i[order], j[order]
+
+
+def brute_force_pairs(system, cutoff_nm):
+    """Every unordered pair by the nearest of 27 images, without cells (i < j)."""
+    i, j = np.triu_indices(system.count, k=1)
+    rvec = reference.pair_vectors(system, i, j)
+    close = np.sum(rvec * rvec, axis=1) < cutoff_nm * cutoff_nm
+    return i[close], j[close]
 
 
 def half_list(system, cutoff_nm=0.8, skin=0.0, include_excluded=True):

@@ -374,7 +374,7 @@ than one 16x16 partial product or one 32-bit add on its path. Wider products are
 built from parallel 16x16 partial products summed over the following stages.
 The kernel lanes read their slot RAMs with the segment index and the type
 table with ``(min, max)`` of the two types. The latency from input to
-``j_valid`` is exactly ``PIPE_LAT`` cycles for every entry.
+``j_valid`` is exactly ``PIPE_LAT`` cycles for every entry, which is 44.
 
 Stage k holds what its registers captured k cycles after the input cycle. The
 stages are given in the following table.
@@ -385,20 +385,63 @@ stages are given in the following table.
    Stages    Work
    ========  ===============================================================
    1         input registers, i register of the list tag, run register set
-   2         modular difference
-   3 to 6    scaling by the box length, distance at stage 6
-   7 to 11   squares and the r-squared sum
-   12, 13    cutoff and floor compares, segment and Horner variable
-   14, 15    slot RAM read
-   16 to 24  three Horner steps of three stages in each lane
-   20 to 24  type table read, from ``(min, max)`` of the types
-   23, 24    ``qi x qj``
-   25 to 28  lane products with C6, C12 and ``qi x qj``, shifted and limited
-   29 to 32  lane sums, force scalar at stage 31 and energy at stage 32
-   32 to 37  force components at stage 35, negated j force at stage 37
-   36 to 39  virial products
-   39, 40    local i sums, i total pushed at stage 40
+   2         modular difference, magnitudes of the off-diagonal registers
+   3 to 6    six product terms, signed at stage 6
+   7         sums x0, y0 and z0
+   8         compares and shifted values of the shift along b
+   9         selection along b, compares and shifted values along a
+   10        selection along a, distances and signs at stage 10
+   11 to 15  squares and the r-squared sum
+   16, 17    cutoff and floor compares, segment and Horner variable
+   18, 19    slot RAM read
+   20 to 28  three Horner steps of three stages in each lane
+   24 to 28  type table read, from ``(min, max)`` of the types
+   27, 28    ``qi x qj``
+   29 to 32  lane products with C6, C12 and ``qi x qj``, shifted and limited
+   33 to 36  lane sums, force scalar at stage 35 and energy at stage 36
+   36 to 41  force components at stage 39, negated j force at stage 41
+   40 to 43  virial products
+   43, 44    local i sums, i total pushed at stage 44
    ========  ===============================================================
+
+Each product term is formed like the orthorhombic scaling of release 1.0. Four
+16x16 partial products take the one's complement of a negative difference, and
+the missing +1 returns as one register magnitude added into the low column.
+The off-diagonal registers are signed, so their magnitudes (2^31 for -2^31) are
+formed in stage 2 beside the difference. Stage 5 adds the upper word of the
+product and a rounding term of up to 4 from the bits below 2^31. Stage 6 applies
+the sign as the complement of the upper word plus one minus the rounding term,
+so a negative term takes no second add.
+
+Each shift forms both of its compares and both shifted values beside each
+other from registered operands, and the next stage selects. The compares test
+the signs of ``y0 - by - 1``, ``y0 + by``, ``x1 - ax - 1`` and ``x1 + ax``. Sums
+wider than 32 bits add a 32-bit slice and choose their top bits by its carry,
+as the lane sums do, and x0 is first reduced from its three terms to carry-save
+form. Stage 10 takes the magnitude of each component as its complement plus one
+and keeps the magnitude shifted right by one, which truncates toward zero. The
+far test reads bits 32 to 28 of the distance, and only the low 28 bits go on.
+
+The widths of the geometry values are given in the following table. They hold
+every value of the registers, including the boxes outside the skew limits, in
+half units of 2^-25 nm, except the distance, which is in 2^-24 nm.
+
+.. table:: Geometry widths
+
+   ============================  ==========  ===============
+   Value                         Bits        Magnitude
+   ============================  ==========  ===============
+   register magnitude            32          below 2^32
+   product term                  33 signed   below 2^32
+   x0, y0 and y1                 34 signed   below 2^33
+   z0                            33 signed   below 2^32
+   x1, x2 and the four compares  35 signed   below 2^34
+   distance before the far test  33          below 3 x 2^31
+   ============================  ==========  ===============
+
+A shifted value that is not selected can exceed these widths and is kept
+modulo 2^34 for y and 2^35 for x, because only a selected value is used and
+every selected value fits.
 
 A Horner step forms the two 16x16 partial products of ``h x t`` beside the
 coefficient in its first stage. Its second stage adds the lower halves of the

@@ -218,7 +218,7 @@ localparam RUN_SET_W       = 295;
 // Gather grant to record at the pipeline input, and pipeline input to its
 // j contribution. The scheduler delays its issue metadata by GATHER_LAT.
 localparam GATHER_LAT      = 2;
-localparam PIPE_LAT        = 40;
+localparam PIPE_LAT        = 44;
 
 // ----------------------------------------------------------------------------
 // Store stream and trailer

@@ -72,20 +72,34 @@ module vmd_force_pipe (
   // ==========================================================================
   // Stage k holds what its registers captured k cycles after the input cycle.
   // Stage 1 registers the input together with its i register, selects the run
-  // set and starts the difference. The constants below follow the latencies of
-  // the sub-modules.
-  localparam LAT = 40;
-  localparam GEOM_OUT = 13;
-  localparam LANE_OUT = 24;
-  localparam TYPE_IN = LANE_OUT - 5;
-  localparam CHARGE_IN = LANE_OUT - 2;
-  localparam KMUL_OUT = LANE_OUT + 4;
-  localparam SCALAR_OUT = KMUL_OUT + 3;
-  localparam ENERGY_OUT = KMUL_OUT + 4;
-  localparam FORCE_OUT = SCALAR_OUT + 4;
-  localparam JFORCE_OUT = SCALAR_OUT + 6;
-  localparam VIRIAL_OUT = FORCE_OUT + 4;
-  localparam ISUM_IN = LAT - 2;
+  // set and starts the difference. The stage constants follow from the
+  // latencies of the sub-modules. PIPE_LAT must equal VIRIAL_OUT + 1, or one
+  // of the control delay lines is left with no stage, which its checker
+  // refuses.
+  localparam GEOM_LAT = 16;
+  localparam LANE_LAT = 11;
+  localparam TYPE_LAT = 5;
+  localparam CHARGE_LAT = 2;
+  localparam KMUL_LAT = 4;
+  localparam SCALAR_LAT = 3;
+  localparam ENERGY_LAT = 4;
+  localparam FORCE_LAT = 4;
+  localparam JFORCE_LAT = 6;
+  localparam VIRIAL_LAT = 4;
+  localparam ISUM_LAT = 2;
+
+  localparam LAT = PIPE_LAT;
+  localparam GEOM_OUT = 1 + GEOM_LAT;
+  localparam LANE_OUT = GEOM_OUT + LANE_LAT;
+  localparam TYPE_IN = LANE_OUT - TYPE_LAT;
+  localparam CHARGE_IN = LANE_OUT - CHARGE_LAT;
+  localparam KMUL_OUT = LANE_OUT + KMUL_LAT;
+  localparam SCALAR_OUT = KMUL_OUT + SCALAR_LAT;
+  localparam ENERGY_OUT = KMUL_OUT + ENERGY_LAT;
+  localparam FORCE_OUT = SCALAR_OUT + FORCE_LAT;
+  localparam JFORCE_OUT = SCALAR_OUT + JFORCE_LAT;
+  localparam VIRIAL_OUT = FORCE_OUT + VIRIAL_LAT;
+  localparam ISUM_IN = LAT - ISUM_LAT;
 
   localparam D_W = DIST_LIMIT_LOG2;
   localparam M_W = FORCE_W - 1;
@@ -357,6 +371,7 @@ module vmd_force_pipe (
       .pos_i    (i_pos),
       .pos_j    (rec_pos),
       .box      (run_set[RUN_BOX_X_LSB+:3*POS_W]),
+      .tilt     (run_set[RUN_TILT_LSB+:3*POS_W]),
       .cutoff2  (run_set[RUN_CUTOFF2_LSB+:R2_W]),
       .floor2   (run_set[RUN_FLOOR_LSB+:R2_W]),
       .top      (run_set[RUN_TOP_LSB+:RUN_TOP_W]),

@@ -3,7 +3,7 @@
 // ============================================================================
 
 module vmd_force_pipe_chk #(
-    parameter LAT = 40
+    parameter LAT = 44
 ) (
     clk,
     rst_n,

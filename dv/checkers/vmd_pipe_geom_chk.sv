@@ -8,6 +8,7 @@ module vmd_pipe_geom_chk (
     pos_i,
     pos_j,
     box,
+    tilt,
     cutoff2,
     floor2,
     top,
@@ -21,7 +22,7 @@ module vmd_pipe_geom_chk (
 
   `include "vmd_defs.vh"
 
-  localparam int GEOM_LAT = 12;
+  localparam int GEOM_LAT = 16;
   localparam int D_W = DIST_LIMIT_LOG2;
   localparam int GEOM_W = 3 * D_W + 3;
   localparam int INDEX_W = 2 + SEG_IDX_W + HORNER_T_W;
@@ -31,6 +32,7 @@ module vmd_pipe_geom_chk (
   input logic [3*POS_W-1:0] pos_i;
   input logic [3*POS_W-1:0] pos_j;
   input logic [3*POS_W-1:0] box;
+  input logic [3*POS_W-1:0] tilt;
   input logic [R2_W-1:0] cutoff2;
   input logic [R2_W-1:0] floor2;
   input logic [RUN_TOP_W-1:0] top;
@@ -41,25 +43,75 @@ module vmd_pipe_geom_chk (
   input logic [3*D_W-1:0] distance;
   input logic [2:0] sign;
 
-  // Distances, signs and r2
+  // Signed product term in half units: floor(m x |R| / 2^31), negative when
+  // the difference sign and the register sign differ
+  function automatic longint product_term(input logic [POS_W-1:0] u, input longint r);
+    longint m;
+    longint mag;
+    m   = u[POS_W-1] ? (longint'(1) <<< POS_W) - longint'(u) : longint'(u);
+    mag = (m * (r < 0 ? -r : r)) >>> 31;
+    return (u[POS_W-1] ^ (r < 0)) ? -mag : mag;
+  endfunction
+
+  // Pair vector, distances, signs and r2
   logic [GEOM_W-1:0] geom_model;
   logic [  R2_W-1:0] r2_model;
   always_comb begin
-    logic [63:0] r2_sum;
-    logic        far;
+    logic   [POS_W-1:0] u      [3];
+    longint             ax;
+    longint             by;
+    longint             cz;
+    longint             bx;
+    longint             cx;
+    longint             cy;
+    longint             x0;
+    longint             y0;
+    longint             z0;
+    longint             x1;
+    longint             y1;
+    longint             x2;
+    longint             vec    [3];
+    logic   [     63:0] r2_sum;
+    logic               far;
+    for (int a = 0; a < 3; a++) u[a] = pos_i[a*POS_W+:POS_W] - pos_j[a*POS_W+:POS_W];
+    ax = longint'(box[0*POS_W+:POS_W]);
+    by = longint'(box[1*POS_W+:POS_W]);
+    cz = longint'(box[2*POS_W+:POS_W]);
+    bx = longint'($signed(tilt[0*POS_W+:POS_W]));
+    cx = longint'($signed(tilt[1*POS_W+:POS_W]));
+    cy = longint'($signed(tilt[2*POS_W+:POS_W]));
+
+    z0 = product_term(u[2], cz);
+    y0 = product_term(u[1], by) + product_term(u[2], cy);
+    x0 = product_term(u[0], ax) + product_term(u[1], bx) + product_term(u[2], cx);
+
+    // Shift along b, then along a
+    if (y0 > by) begin
+      y1 = y0 - 2 * by;
+      x1 = x0 - 2 * bx;
+    end else if (y0 < -by) begin
+      y1 = y0 + 2 * by;
+      x1 = x0 + 2 * bx;
+    end else begin
+      y1 = y0;
+      x1 = x0;
+    end
+    if (x1 > ax) x2 = x1 - 2 * ax;
+    else if (x1 < -ax) x2 = x1 + 2 * ax;
+    else x2 = x1;
+
+    vec[0] = x2;
+    vec[1] = y1;
+    vec[2] = z0;
     r2_sum = '0;
     far    = 1'b0;
     for (int a = 0; a < 3; a++) begin
-      logic [POS_W-1:0] u;
-      logic [POS_W-1:0] m;
-      logic [     63:0] d;
-      u = pos_i[a*POS_W+:POS_W] - pos_j[a*POS_W+:POS_W];
-      m = u[POS_W-1] ? -u : u;
-      d = (64'(m) * 64'(box[a*POS_W+:POS_W])) >> 32;
-      far = far || d >= (64'd1 << D_W);
-      r2_sum = r2_sum + ((d[D_W-1:0] * 64'(d[D_W-1:0])) >> 24);
+      longint d;
+      d = (vec[a] < 0 ? -vec[a] : vec[a]) >>> 1;
+      far = far || d >= (longint'(1) <<< D_W);
+      r2_sum = r2_sum + ((64'(d[D_W-1:0]) * 64'(d[D_W-1:0])) >> 24);
       geom_model[3+a*D_W+:D_W] = d[D_W-1:0];
-      geom_model[a] = u[POS_W-1];
+      geom_model[a] = vec[a] < 0;
     end
     r2_model = (far || r2_sum > 64'hFFFF_FFFF) ? '1 : r2_sum[R2_W-1:0];
   end
@@ -97,7 +149,7 @@ module vmd_pipe_geom_chk (
     geom_q[0]  <= geom_model;
     index_q[0] <= index_model;
     valid_q[0] <= index_valid;
-    known_q[0] <= !$isunknown({pos_i, pos_j, box, cutoff2, floor2, top});
+    known_q[0] <= !$isunknown({pos_i, pos_j, box, tilt, cutoff2, floor2, top});
     for (int k = 1; k < GEOM_LAT; k++) begin
       geom_q[k]  <= geom_q[k-1];
       index_q[k] <= index_q[k-1];

@@ -11,10 +11,21 @@ the issue rate of the pipelines.
 """
 
 import argparse
+import pathlib
+import re
 import sys
 from collections import deque
 
 import numpy as np
+
+
+def read_defs():
+    path = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "vmd_defs.vh"
+    defs = {}
+    for name, value in re.findall(r"localparam\s+(\w+)\s*=\s*(\d+)\s*;", path.read_text()):
+        defs[name] = int(value)
+    return defs
+
 
 # ----------------------------------------------------------------------------
 # Constants of the design
@@ -24,7 +35,7 @@ REFILL_MAX = 8
 CREDITS = 4
 ITOT_DEPTH = 4
 GATHER_LAT = 2
-PIPE_LAT = 40
+PIPE_LAT = read_defs()["PIPE_LAT"]
 JFIFO_DEPTH = 256
 WORDS_PER_BEAT = 32
 READ_SLOTS = 16

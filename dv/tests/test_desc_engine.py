@@ -2,7 +2,9 @@
 # test_desc_engine.py : descriptor engine against modelled neighbours
 # =============================================================================
 
+import pathlib
 import random
+import re
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -13,11 +15,20 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from vmd_model import image, numeric
 from vmd_model.model import VmdModel
 
+
+def read_defs():
+    path = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "vmd_defs.vh"
+    defs = {}
+    for name, value in re.findall(r"localparam\s+(\w+)\s*=\s*(\d+)\s*;", path.read_text()):
+        defs[name] = int(value)
+    return defs
+
+
 # Must match the parameters of tb_desc_engine
 NUM_PIPES = 4
 MAX_ATOMS = 4096
 
-PIPE_LAT = 40
+PIPE_LAT = read_defs()["PIPE_LAT"]
 TAG_HOLD = PIPE_LAT + 4
 LIST_TAGS = 16
 SWEEP_CYCLES = 512

@@ -2,17 +2,28 @@
 # test_force_pipe.py : force pipeline against a pair arithmetic reference
 # =============================================================================
 
+import pathlib
 import random
+import re
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+
+def read_defs():
+    path = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "vmd_defs.vh"
+    defs = {}
+    for name, value in re.findall(r"localparam\s+(\w+)\s*=\s*(\d+)\s*;", path.read_text()):
+        defs[name] = int(value)
+    return defs
+
+
 # -----------------------------------------------------------------------------
 # Formats
 # -----------------------------------------------------------------------------
-PIPE_LAT = 40
+PIPE_LAT = read_defs()["PIPE_LAT"]
 ITOT_DEPTH = 4
 
 ATOM_W = 14

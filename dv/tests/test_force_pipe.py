@@ -5,11 +5,13 @@
 import pathlib
 import random
 import re
-from collections import deque
+from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from vmd_model import numeric
 
 
 def read_defs():
@@ -46,6 +48,11 @@ RUN_ENERGY_BIT = 184
 RUN_VIRIAL_BIT = 185
 RUN_TOP_LSB = 186
 RUN_NTYPES_LSB = 192
+RUN_BOX_BX_LSB = 199
+RUN_BOX_CX_LSB = 231
+RUN_BOX_CY_LSB = 263
+RUN_TILT_LSB = (RUN_BOX_BX_LSB, RUN_BOX_CX_LSB, RUN_BOX_CY_LSB)
+RUN_SET_W = 295
 
 CMAP_RESET = 0x5F3015
 VIRIAL_AXES = ((0, 0), (1, 1), (2, 2), (0, 1), (0, 2), (1, 2))
@@ -73,10 +80,12 @@ def in_range(value, bits):
 # Pair arithmetic, interface specification section 7
 # -----------------------------------------------------------------------------
 class Run:
-    """Run registers as firmware writes them, plus the derived T and F."""
+    """Run registers as firmware writes them, plus the derived T and F. The
+    tilt holds BOX_BX, BOX_CX and BOX_CY as signed values."""
 
-    def __init__(self, box, cutoff2, floor2, cmap, energy, virial, ntypes):
+    def __init__(self, box, cutoff2, floor2, cmap, energy, virial, ntypes, tilt=(0, 0, 0)):
         self.box = tuple(box)
+        self.tilt = tuple(tilt)
         self.cutoff2 = cutoff2
         self.floor2 = floor2
         self.cmap = cmap
@@ -97,6 +106,8 @@ class Run:
         value |= self.virial << RUN_VIRIAL_BIT
         value |= self.top << RUN_TOP_LSB
         value |= self.ntypes << RUN_NTYPES_LSB
+        for axis in range(3):
+            value |= (self.tilt[axis] & M32) << RUN_TILT_LSB[axis]
         return value
 
 
@@ -143,18 +154,22 @@ class Reference:
 
     def pair(self, atom_i, atom_j, pair_class, run):
         res = Result()
-        dist = []
-        sign = []
-        for axis in range(3):
-            u = (atom_i.pos[axis] - atom_j.pos[axis]) & M32
-            s = u >> 31
-            m = (1 << 32) - u if s else u
-            dist.append((m * run.box[axis]) >> 32)
-            sign.append(s)
-        if any(d >= 1 << 28 for d in dist):
-            r2 = M32
+        if any(run.tilt):
+            # A skewed box takes its pair vector from the project model
+            dist, sign, r2 = numeric.geometry(atom_i.pos, atom_j.pos, run.box, run.tilt)
         else:
-            r2 = min(sum((d * d) >> 24 for d in dist), M32)
+            dist = []
+            sign = []
+            for axis in range(3):
+                u = (atom_i.pos[axis] - atom_j.pos[axis]) & M32
+                s = u >> 31
+                m = (1 << 32) - u if s else u
+                dist.append((m * run.box[axis]) >> 32)
+                sign.append(s)
+            if any(d >= 1 << 28 for d in dist):
+                r2 = M32
+            else:
+                r2 = min(sum((d * d) >> 24 for d in dist), M32)
         if r2 >= run.cutoff2:
             return res
         res.inside = True
@@ -611,7 +626,7 @@ class Bench:
             needed = last is not None and last.kind == "j" and last.rtag == tag
             word = run.word() if run is not None else 0
             if self.set_noise and not needed and self.rng.random() < 0.5:
-                word = self.rng.getrandbits(199)
+                word = self.rng.getrandbits(RUN_SET_W)
             if tag:
                 self.dut.run_set1.value = word
             else:
@@ -741,6 +756,17 @@ class Bench:
             self.shared.report(self.dut)
         assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
 
+    def require_model(self):
+        """Counts a pair that the project model did not evaluate, or evaluated
+        differently, as a mismatch."""
+        shared = self.shared
+        if shared is None or not shared.available or not shared.compared:
+            reason = shared.disagreements[0] if shared and shared.disagreements else "absent"
+            self.error(f"the project model did not evaluate every pair: {reason}")
+            return
+        for text in shared.disagreements:
+            self.error(f"project model disagrees: {text}")
+
 
 # -----------------------------------------------------------------------------
 # Shared project model
@@ -786,8 +812,8 @@ class SharedModel:
             self.disagreements.append(
                 f"i {atom_i.pos} type {atom_i.kind} charge {atom_i.charge}, "
                 f"j {atom_j.pos} type {atom_j.kind} charge {atom_j.charge}, class "
-                f"{entry.pair_class}, run box {run.box} cutoff2 {run.cutoff2} floor2 "
-                f"{run.floor2} cmap {run.cmap:#x} ntypes {run.ntypes}: bench {mine}, "
+                f"{entry.pair_class}, run box {run.box} tilt {run.tilt} cutoff2 {run.cutoff2} "
+                f"floor2 {run.floor2} cmap {run.cmap:#x} ntypes {run.ntypes}: bench {mine}, "
                 f"shared {other}")
 
     def report(self, dut):
@@ -803,7 +829,7 @@ class SharedModel:
 def shared_pair(numeric, tables, types, atom_i, atom_j, pair_class, run):
     regs = numeric.RunRegisters(box=run.box, cutoff2=run.cutoff2, floor2=run.floor2,
                                 class_map=run.cmap, energy=bool(run.energy),
-                                virial=bool(run.virial), ntypes=run.ntypes)
+                                virial=bool(run.virial), ntypes=run.ntypes, tilt=run.tilt)
     pos_i = (*atom_i.pos, atom_i.kind, signed(atom_i.charge, 16))
     pos_j = (*atom_j.pos, atom_j.kind, signed(atom_j.charge, 16))
     other = numeric.evaluate_pair(pos_i, pos_j, pair_class, regs, tables, types)
@@ -1293,3 +1319,588 @@ async def test_coincident_repulsion(dut):
     assert counts["saturated"] > 20, "too few saturated pairs"
     assert counts["inside"] - counts["saturated"] > 20, "too few plain pairs"
     assert counts["lane_limit_only"] > 0 and counts["both_limits"] > 0
+
+
+# -----------------------------------------------------------------------------
+# Skewed boxes
+# -----------------------------------------------------------------------------
+HALF = 1 << 31
+TILT_SIGNS = [(bx, cx, cy) for bx in (1, -1) for cx in (1, -1) for cy in (1, -1)]
+SHIFT_NAMES = {(1, 0): "minus b", (-1, 0): "plus b", (0, 1): "minus a", (0, -1): "plus a"}
+
+
+def cutoff_radius(run):
+    """Cutoff radius in 2^-24 nm, rounded up."""
+    return isqrt_ceil(run.cutoff2 << 24)
+
+
+def skew_limits(box):
+    return (box[0] // 2, box[0] // 2, box[1] // 2)
+
+
+def skewed_run(rng, tight=False, signs=None, edge_rate=0.3, parity=None):
+    """Run registers of a skewed box inside the skew limits, with the cutoff
+    below half the shortest diagonal. A tight box is nearly cubic with the
+    cutoff just inside that limit, so that many pairs inside the cutoff need
+    a shift. Off-diagonals sit at their limit with edge_rate."""
+    base = random_run(rng)
+    radius = cutoff_radius(base)
+    if tight:
+        shortest = 2 * radius * rng.uniform(1.002, 1.02)
+        box = [min(M32, int(shortest * rng.uniform(1.0, 1.02))) for _ in range(3)]
+    else:
+        box = [rng.randrange(2 * radius + 2, max(2 * radius + 3, min(M32, 8 * radius)))
+               for _ in range(3)]
+    if parity == "odd":
+        box = [value | 1 for value in box]
+    elif parity == "even":
+        box = [value & ~1 for value in box]
+
+    tilt = []
+    for axis, bound in enumerate(skew_limits(box)):
+        value = bound if rng.random() < edge_rate else rng.randint(0, bound)
+        if parity == "odd" and not value & 1:
+            value = value - 1 if value == bound else value + 1
+        sign = signs[axis] if signs else rng.choice((1, -1))
+        tilt.append(sign * value)
+    return Run(box, base.cutoff2, base.floor2, base.cmap, 1, 1, base.ntypes, tilt)
+
+
+def random_direction(rng):
+    while True:
+        vector = [rng.gauss(0.0, 1.0) for _ in range(3)]
+        norm = sum(c * c for c in vector) ** 0.5
+        if norm > 1e-9:
+            return [c / norm for c in vector]
+
+
+def sigma_offset(sigmas):
+    """Fraction differences modulo 2^32 of fractions of the box vectors."""
+    return tuple(int(round(s * (1 << 32))) & M32 for s in sigmas)
+
+
+def fraction_offset(run, vector):
+    """Fraction differences of a Cartesian pair vector in 2^-24 nm."""
+    ax, by, cz = run.box
+    bx, cx, cy = run.tilt
+    x, y, z = vector
+    sz = z / cz
+    sy = (y - sz * cy) / by
+    sx = (x - sy * bx - sz * cx) / ax
+    return sigma_offset((sx, sy, sz))
+
+
+def skewed_offset(rng, run, reach=1.3):
+    """Fraction differences of a pair up to reach times the cutoff apart in
+    space, or near half a box on some axes, or anywhere."""
+    choice = rng.random()
+    if choice < 0.75:
+        radius = cutoff_radius(run) * reach * rng.random() ** (1 / 3)
+        return fraction_offset(run, [radius * c for c in random_direction(rng)])
+    if choice < 0.88:
+        near = fraction_offset(run, [cutoff_radius(run) * c for c in random_direction(rng)])
+        return tuple((HALF + rng.randrange(-(1 << 24), 1 << 24)) & M32 if rng.random() < 0.5
+                     else near[axis] for axis in range(3))
+    return tuple(rng.getrandbits(32) for _ in range(3))
+
+
+def loaded_kind(rng, run):
+    return rng.randrange(run.ntypes) if rng.random() < 0.9 else rng.randrange(64)
+
+
+def face_atom(pool, run):
+    """An atom within two cutoffs of a face on most axes, so that its
+    neighbours lie across the skewed faces."""
+    rng = pool.rng
+    reach = cutoff_radius(run) << 33
+    pos = []
+    for axis in range(3):
+        span = min(HALF, reach // run.box[axis] + 1)
+        pos.append(rng.randrange(-span, span) & M32 if rng.random() < 0.7 else rng.getrandbits(32))
+    atom = pool.random_atom(kind=loaded_kind(rng, run))
+    atom.pos = tuple(pos)
+    return atom
+
+
+def offset_atom(pool, center, offset, kind):
+    """The atom j for which pos_i - pos_j is offset."""
+    atom = pool.random_atom(kind=kind)
+    atom.pos = tuple((center.pos[axis] - offset[axis]) & M32 for axis in range(3))
+    return atom
+
+
+def model_r2(run, pos_i, pos_j):
+    return numeric.geometry(pos_i, pos_j, run.box, run.tilt)[2]
+
+
+def model_shifts(run, pos_i, pos_j):
+    """Shifts the model takes for a pair, read from its step 2 terms: +1 where
+    the box vector is subtracted and -1 where it is added, for b and then a.
+    Also returns x0 and x1, in 2^-25 nm."""
+    ax, by, cz = run.box
+    bx, cx, cy = run.tilt
+    (mx, gx), (my, gy), (mz, gz) = (numeric.fraction_delta(pos_i[k], pos_j[k]) for k in range(3))
+    z0 = numeric.box_term(mz, gz, cz)
+    y0 = numeric.box_term(my, gy, by) + numeric.box_term(mz, gz, cy)
+    x0 = (numeric.box_term(mx, gx, ax) + numeric.box_term(my, gy, bx)
+          + numeric.box_term(mz, gz, cx))
+    b_shift = 1 if y0 > by else -1 if y0 < -by else 0
+    x1 = x0 - 2 * b_shift * bx
+    a_shift = 1 if x1 > ax else -1 if x1 < -ax else 0
+    vector, _ = numeric.pair_vector(pos_i, pos_j, run.box, run.tilt)
+    expected = (x1 - 2 * a_shift * ax, y0 - 2 * b_shift * by, z0)
+    assert vector == expected, f"model vector {vector}, its terms give {expected}"
+    return b_shift, a_shift, x0, x1
+
+
+def shift_offset(rng, run, b_shift, a_shift, tries=3000):
+    """Fraction differences of a pair inside the cutoff that needs the given
+    shifts, or None. The fractions are drawn where the comparisons of the
+    shift step hold, and the model confirms each."""
+    ax, by, _ = run.box
+    bx, cx, cy = run.tilt
+    for _ in range(tries):
+        sz = rng.uniform(-0.5, 0.5)
+        if b_shift:
+            if sz * cy * b_shift <= 0:
+                continue
+            sy = b_shift * rng.uniform(0.5 - b_shift * sz * cy / by, 0.5)
+        else:
+            sy = rng.uniform(-0.5, 0.5)
+        rest = ((sy - b_shift) * bx + sz * cx) / ax
+        if a_shift:
+            if rest * a_shift <= 0:
+                continue
+            sx = a_shift * rng.uniform(0.5 - a_shift * rest, 0.5)
+        else:
+            sx = rng.uniform(-0.5, 0.5)
+        offset = sigma_offset((sx, sy, sz))
+        if model_r2(run, offset, (0, 0, 0)) >= run.cutoff2:
+            continue
+        if model_shifts(run, offset, (0, 0, 0))[:2] == (b_shift, a_shift):
+            return offset
+    return None
+
+
+def plane_offset(rng, run, plane, tries=3000):
+    """Fraction differences with u = 2^31 on the axes of plane and the pair
+    inside the cutoff, or None."""
+    for _ in range(tries):
+        offset = tuple(HALF if axis in plane else rng.getrandbits(32) for axis in range(3))
+        if model_r2(run, offset, (0, 0, 0)) < run.cutoff2:
+            return offset
+    return None
+
+
+def bisect_first(low, high, predicate):
+    """Smallest value in [low, high] where a monotone predicate holds, or
+    None."""
+    if not predicate(high):
+        return None
+    while low < high:
+        middle = (low + high) // 2
+        if predicate(middle):
+            high = middle
+        else:
+            low = middle + 1
+    return low
+
+
+def cutoff_offset(rng, run, target, tries=400):
+    """Fraction differences whose r2 is exactly target, or None. With u_y and
+    u_z fixed, x1 grows with u_x, so r2 grows with u_x while no shift along
+    a acts and x1 is not negative."""
+    radius = cutoff_radius(run)
+    for _ in range(tries):
+        base = fraction_offset(run, [radius * rng.random() * c for c in random_direction(rng)])
+
+        def x1(ux):
+            return model_shifts(run, (ux, base[1], base[2]), (0, 0, 0))[3]
+
+        def r2(ux):
+            return model_r2(run, (ux, base[1], base[2]), (0, 0, 0))
+
+        low = bisect_first(0, HALF - 1, lambda ux: x1(ux) >= 0)
+        high = bisect_first(0, HALF - 1, lambda ux: x1(ux) > run.box[0])
+        if low is None:
+            continue
+        high = HALF - 1 if high is None else high - 1
+        if high < low:
+            continue
+        ux = bisect_first(low, high, lambda value: r2(value) >= target)
+        if ux is not None and r2(ux) == target:
+            return (ux, base[1], base[2])
+    return None
+
+
+def offset_pair(bench, run, offset, tag):
+    """A pair (i, j, class, run tag) with i near a face and pos_i - pos_j =
+    offset."""
+    rng = bench.rng
+    center = face_atom(bench.pool, run)
+    i_index = bench.pool.add(center)
+    j_index = bench.pool.add(offset_atom(bench.pool, center, offset, loaded_kind(rng, run)))
+    return (i_index, j_index, rng.randrange(3), tag)
+
+
+def skewed_lists(bench, count, run_tags, max_pairs=12, reach=1.3):
+    lists = []
+    rng = bench.rng
+    for list_id in range(count):
+        rtag = run_tags[list_id % len(run_tags)]
+        run = bench.runs[rtag]
+        center = face_atom(bench.pool, run)
+        center_index = bench.pool.add(center)
+        j_indices = []
+        for _ in range(rng.randrange(1, max_pairs + 1)):
+            atom = offset_atom(bench.pool, center, skewed_offset(rng, run, reach),
+                               loaded_kind(rng, run))
+            j_indices.append(bench.pool.add(atom))
+        classes = [rng.randrange(3) for _ in j_indices]
+        lists.append(PairList(list_id, center_index, j_indices, classes, rtag,
+                              rng.random() < 0.1))
+    return lists
+
+
+def listed_pairs(bench, lists):
+    """(run, pos_i, pos_j) of every j entry of the lists."""
+    pairs = []
+    for plist in lists:
+        pos_i = bench.pool.atoms[plist.i_atom].pos
+        for entry in plist.entries:
+            if entry.kind == "j":
+                pairs.append((bench.runs[plist.rtag], pos_i, bench.pool.atoms[entry.atom].pos))
+    return pairs
+
+
+def both_listings(bench, pairs):
+    """(run, pos_i, pos_j) of every pair in both listing orders."""
+    result = []
+    for a, b, _, tag in pairs:
+        pos_a = bench.pool.atoms[a].pos
+        pos_b = bench.pool.atoms[b].pos
+        result += [(bench.runs[tag], pos_a, pos_b), (bench.runs[tag], pos_b, pos_a)]
+    return result
+
+
+async def play_both_listings(bench, pairs, idle_rate=0.1):
+    """Plays every pair as (i, j) and then as (j, i), each as a list of its
+    own. The force on j must be exactly negated between the two, and the
+    energy and virial sums equal."""
+    rng = bench.rng
+    sums = []
+    entries = []
+    for flip in (False, True):
+        lists = []
+        for a, b, pair_class, tag in pairs:
+            i_atom, j_atom = (b, a) if flip else (a, b)
+            lists.append(PairList(len(lists), i_atom, [j_atom], [pair_class], tag))
+        await bench.play(issue_order(lists, rng), idle_rate=idle_rate)
+        await bench.drain()
+        bench.check_sums()
+        sums.append((int(bench.dut.part_energy.value), int(bench.dut.part_virial.value)))
+        entries.append([plist.entries[1] for plist in lists])
+        await bench.clear_sums()
+    for (a, b, _, _), first, second in zip(pairs, *entries):
+        if first.observed is None or second.observed is None:
+            continue
+        force_a = [signed(first.observed >> (CON_FX_LSB + FORCE_W * k), 48) for k in range(3)]
+        force_b = [signed(second.observed >> (CON_FX_LSB + FORCE_W * k), 48) for k in range(3)]
+        if force_a != [-f for f in force_b]:
+            bench.error(f"atoms {a} and {b}: (i, j) gives {force_a} on j, (j, i) gives "
+                        f"{force_b} on j")
+    if sums[0] != sums[1]:
+        bench.error(f"energy and virial differ between listings: {sums[0]} and {sums[1]}")
+    return entries
+
+
+# -----------------------------------------------------------------------------
+# Skewed box tests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_skewed_boxes(dut):
+    """Random skewed boxes of every sign pattern, pairs near and across the
+    skewed faces, every result against the model."""
+    bench = Bench(dut, 71)
+    await bench.start()
+    rng = bench.rng
+    await bench.load_tables(random_tables(rng), random_types(rng))
+    shifts = Counter()
+    for phase, signs in enumerate(TILT_SIGNS):
+        run = skewed_run(rng, tight=phase % 2 == 1, signs=signs)
+        bench.set_run(0, run)
+        bench.set_run(1, run)
+        bench.ready_rate = (1.0, 0.5, 0.2)[phase % 3]
+        lists = skewed_lists(bench, 40, [0, 1])
+        for pair_run, pos_i, pos_j in listed_pairs(bench, lists):
+            if model_r2(pair_run, pos_i, pos_j) < pair_run.cutoff2:
+                shifts["inside"] += 1
+                b_shift, a_shift, _, _ = model_shifts(pair_run, pos_i, pos_j)
+                shifts["b"] += b_shift != 0
+                shifts["a"] += a_shift != 0
+        await bench.play(issue_order(lists, rng), idle_rate=0.05)
+        await bench.drain()
+        bench.check_sums()
+        await bench.clear_sums()
+    bench.require_model()
+    counts = bench.counts
+    dut._log.info(f"pairs inside the cutoff and shifts taken: {dict(shifts)}")
+    bench.finish()
+    assert counts["force"] > 500, "too few pairs with a force"
+    assert shifts["b"] > 0 and shifts["a"] > 0, "no pair inside the cutoff needed a shift"
+
+
+@cocotb.test()
+async def test_skewed_listings(dut):
+    """Every pair of skewed boxes listed as (i, j) and as (j, i): forces
+    exactly negated, energy and virial equal."""
+    bench = Bench(dut, 73)
+    await bench.start()
+    rng = bench.rng
+    await bench.load_tables(random_tables(rng, "narrow"), random_types(rng, "narrow"))
+    for phase in range(4):
+        run = skewed_run(rng, tight=phase >= 2, signs=TILT_SIGNS[2 * phase + 1])
+        bench.set_run(0, run)
+        bench.set_run(1, run)
+        pairs = [offset_pair(bench, run, skewed_offset(rng, run, 1.0), k & 1) for k in range(60)]
+        await play_both_listings(bench, pairs)
+    bench.require_model()
+    counts = bench.counts
+    bench.finish()
+    assert counts["force"] > counts["inside"] // 2 > 100, "too few pairs with a force"
+
+
+@cocotb.test()
+async def test_half_box_plane(dut):
+    """Pairs with u = 2^31 on one or more axes inside the cutoff, with odd
+    register values, in both listing orders."""
+    bench = Bench(dut, 79)
+    await bench.start()
+    rng = bench.rng
+    await bench.load_tables(random_tables(rng, "narrow"), random_types(rng, "narrow"))
+    planes = Counter()
+
+    # Design review case: ax is 3 nm plus one unit and sy = 0.2
+    review = Run((50331649, 50331648, 50331648), 0x2000000, 0, CMAP_RESET, 1, 1, 64,
+                 tilt=(25165824, 0, 0))
+    bench.set_run(0, review)
+    bench.set_run(1, review)
+    step = sigma_offset((0.2,))[0]
+    pairs = []
+    for k in range(12):
+        sz = rng.randrange(-(1 << 20), 1 << 20) if k >= 4 else 0
+        offset = (HALF, step if k & 1 else -step & M32, sz & M32)
+        pairs.append(offset_pair(bench, review, offset, k & 1))
+    for run, pos_i, pos_j in both_listings(bench, pairs):
+        dist, _, r2 = numeric.geometry(pos_i, pos_j, run.box, run.tilt)
+        assert r2 < run.cutoff2, "design review pair outside the cutoff"
+        planes["review"] += dist[0] == 20132660
+    await play_both_listings(bench, pairs)
+    assert planes["review"] == 2 * len(pairs), "design review pairs do not give x = 20,132,660"
+
+    # Random odd boxes. The plane of z never lies inside the cutoff, so its
+    # pairs are drawn anywhere.
+    for phase in range(8):
+        run = skewed_run(rng, tight=True, signs=TILT_SIGNS[phase], edge_rate=0.5,
+                         parity="odd")
+        bench.set_run(0, run)
+        bench.set_run(1, run)
+        pairs = []
+        for plane in ((0,), (1,), (0, 1)):
+            for _ in range(4):
+                offset = plane_offset(rng, run, plane)
+                if offset is None:
+                    break
+                planes[plane] += 2
+                pairs.append(offset_pair(bench, run, offset, len(pairs) & 1))
+        for plane in ((2,), (0, 2), (1, 2), (0, 1, 2)):
+            offset = tuple(HALF if axis in plane else rng.getrandbits(32) for axis in range(3))
+            pairs.append(offset_pair(bench, run, offset, len(pairs) & 1))
+        for pair_run, pos_i, pos_j in both_listings(bench, pairs):
+            planes["inside"] += model_r2(pair_run, pos_i, pos_j) < pair_run.cutoff2
+        await play_both_listings(bench, pairs)
+    bench.require_model()
+    dut._log.info(f"pairs on the half-box plane: {dict(planes)}")
+    counts = bench.counts
+    bench.finish()
+    assert planes[(0,)] >= 16 and planes[(1,)] >= 16, "too few pairs on the planes of x and y"
+    assert planes[(0, 1)] > 0, "no pair on both planes inside the cutoff"
+    assert counts["force"] >= planes["inside"] // 2, "too few plane pairs with a force"
+
+
+@cocotb.test()
+async def test_shift_directions(dut):
+    """Pairs inside the cutoff that need the b shift, the a shift or both, in
+    both directions and both listing orders."""
+    bench = Bench(dut, 83)
+    await bench.start()
+    rng = bench.rng
+    await bench.load_tables(random_tables(rng, "narrow"), random_types(rng, "narrow"))
+    seen = Counter()
+    sign_patterns = ((-1, -1, -1), (1, -1, 1), (1, 1, -1), (1, 1, 1), (-1, 1, 1), (1, -1, -1))
+    for signs in sign_patterns:
+        run = skewed_run(rng, tight=True, signs=signs, edge_rate=1.0)
+        bench.set_run(0, run)
+        bench.set_run(1, run)
+        pairs = []
+        for b_shift in (-1, 0, 1):
+            for a_shift in (-1, 0, 1):
+                if not (b_shift or a_shift):
+                    continue
+                for _ in range(3):
+                    offset = shift_offset(rng, run, b_shift, a_shift)
+                    if offset is None:
+                        break
+                    pairs.append(offset_pair(bench, run, offset, len(pairs) & 1))
+        for pair_run, pos_i, pos_j in both_listings(bench, pairs):
+            assert model_r2(pair_run, pos_i, pos_j) < pair_run.cutoff2
+            b_shift, a_shift, _, _ = model_shifts(pair_run, pos_i, pos_j)
+            if b_shift:
+                seen[SHIFT_NAMES[(b_shift, 0)]] += 1
+            if a_shift:
+                seen[SHIFT_NAMES[(0, a_shift)]] += 1
+            if b_shift and a_shift:
+                seen["both"] += 1
+        await play_both_listings(bench, pairs)
+    bench.require_model()
+    dut._log.info(f"shifts taken by pairs inside the cutoff: {dict(seen)}")
+    counts = bench.counts
+    bench.finish()
+    for name in list(SHIFT_NAMES.values()) + ["both"]:
+        assert seen[name] >= 6, f"only {seen[name]} pairs with {name}"
+    assert counts["force"] > counts["inside"] // 2, "too few shifted pairs with a force"
+
+
+@cocotb.test()
+async def test_skew_limits_and_cutoff(dut):
+    """Off-diagonals at the skew limits in every sign pattern, and pairs at
+    exactly the cutoff and one unit inside it in skewed boxes."""
+    bench = Bench(dut, 89)
+    await bench.start()
+    rng = bench.rng
+    await bench.load_tables(random_tables(rng, "narrow"), random_types(rng, "narrow"))
+    edges = Counter()
+    for phase, signs in enumerate(TILT_SIGNS):
+        run = skewed_run(rng, tight=phase % 2 == 0, signs=signs, edge_rate=1.0, parity="even")
+        ax, by, _ = run.box
+        assert [2 * abs(value) for value in run.tilt] == [ax, ax, by]
+        bench.set_run(0, run)
+        bench.set_run(1, run)
+        pairs = [offset_pair(bench, run, skewed_offset(rng, run), k & 1) for k in range(16)]
+        for want in SHIFT_NAMES:
+            offset = shift_offset(rng, run, *want)
+            if offset is not None:
+                pairs.append(offset_pair(bench, run, offset, len(pairs) & 1))
+        targets = []
+        for target in (run.cutoff2, run.cutoff2 - 1):
+            for _ in range(3):
+                offset = cutoff_offset(rng, run, target)
+                if offset is not None:
+                    targets.append((len(pairs), target))
+                    pairs.append(offset_pair(bench, run, offset, len(pairs) & 1))
+        entries = await play_both_listings(bench, pairs)
+        for index, target in targets:
+            name = "at" if target == run.cutoff2 else "below"
+            for listing in (0, 1):
+                pos_i = bench.pool.atoms[pairs[index][listing]].pos
+                pos_j = bench.pool.atoms[pairs[index][1 - listing]].pos
+                assert model_r2(run, pos_i, pos_j) == target
+                result = entries[listing][index].result
+                edges[name] += 1
+                edges[name + " inside"] += result.inside
+                edges[name + " force"] += any(result.force)
+    bench.require_model()
+    dut._log.info(f"pairs at the cutoff: {dict(edges)}")
+    bench.finish()
+    assert edges["at"] >= 16 and edges["at inside"] == 0, "too few pairs at the cutoff"
+    assert edges["below"] >= 16 and edges["below inside"] == edges["below"], \
+        "too few pairs one unit inside the cutoff"
+    assert edges["below force"] >= edges["below"] // 2, "too few edge pairs with a force"
+
+
+@cocotb.test()
+async def test_largest_box(dut):
+    """Box registers at 2^32 - 1 with off-diagonals at the skew limits and
+    past them, sigma near +-1/2 on every axis, far and saturated r2."""
+    bench = Bench(dut, 97)
+    await bench.start()
+    rng = bench.rng
+    await bench.load_tables(random_tables(rng, "narrow"), random_types(rng, "narrow"))
+    limit = M32 // 2
+    tilts = [tuple(sign * limit for sign in signs) for signs in TILT_SIGNS]
+    tilts += [(-HALF, -HALF, -HALF), (-HALF, limit, -HALF)]
+    seen = Counter()
+    for tilt in tilts:
+        run = Run((M32, M32, M32), M32, rng.randrange(1 << 26), CMAP_RESET, 1, 1, 64, tilt)
+        bench.set_run(0, run)
+        bench.set_run(1, run)
+        offsets = [(HALF - 1,) * 3, (HALF + 1,) * 3, (HALF,) * 3, (HALF - 2, HALF + 2, HALF)]
+        for _ in range(12):
+            reach = rng.choice((1 << 4, 1 << 12, 1 << 24, 1 << 28))
+            offsets.append(tuple((HALF + rng.randrange(-reach, reach + 1)) & M32
+                                 for _ in range(3)))
+        for _ in range(10):
+            offsets.append(skewed_offset(rng, run, 1.0))
+        for _ in range(12):
+            offsets.append(tuple(rng.choice((1, -1)) * rng.randrange(1 << 27, (1 << 28) + (1 << 26))
+                                 & M32 for _ in range(3)))
+        pairs = [offset_pair(bench, run, offset, k & 1) for k, offset in enumerate(offsets)]
+        for pair_run, pos_i, pos_j in both_listings(bench, pairs):
+            dist, _, r2 = numeric.geometry(pos_i, pos_j, pair_run.box, pair_run.tilt)
+            _, _, x0, x1 = model_shifts(pair_run, pos_i, pos_j)
+            seen["wide"] += max(abs(x0), abs(x1)) >= 1 << 32
+            seen["widest"] = max(seen["widest"], abs(x0).bit_length(), abs(x1).bit_length())
+            if max(dist) >= 1 << 28:
+                seen["far"] += 1
+            elif r2 == M32:
+                seen["saturated"] += 1
+            else:
+                seen["inside"] += 1
+        await play_both_listings(bench, pairs)
+    bench.require_model()
+    dut._log.info(f"largest box pairs: {dict(seen)}")
+    counts = bench.counts
+    bench.finish()
+    assert seen["far"] >= 100 and seen["saturated"] > 0, "too few far or saturated pairs"
+    assert seen["inside"] >= 100 and counts["force"] >= 100, "too few pairs inside the cutoff"
+    assert seen["wide"] >= 100, "too few pairs whose x sums reach 2^32 half units"
+
+
+@cocotb.test()
+async def test_two_skewed_boxes(dut):
+    """Two run sets with different skewed boxes on the two run tags, lists of
+    the two interleaved, with noise on the set of the tag not read."""
+    bench = Bench(dut, 101)
+    await bench.start()
+    rng = bench.rng
+    await bench.load_tables(random_tables(rng), random_types(rng))
+    differ = 0
+    for phase in range(4):
+        for tag in (0, 1):
+            bench.set_run(tag, skewed_run(rng, tight=(phase + tag) % 2 == 0,
+                                          signs=TILT_SIGNS[(2 * phase + 5 * tag) % 8]))
+        bench.ready_rate = (1.0, 0.4, 0.7, 0.1)[phase]
+        bench.set_noise = phase > 0
+        lists = skewed_lists(bench, 60, [0, 1], max_pairs=10, reach=1.1)
+
+        # The tag must matter: count pairs whose result differs under the other set
+        for plist in lists:
+            other = bench.runs[1 - plist.rtag]
+            atom_i = bench.pool.atoms[plist.i_atom]
+            for entry in plist.entries:
+                if entry.kind != "j":
+                    continue
+                atom_j = bench.pool.atoms[entry.atom]
+                own = bench.ref.pair(atom_i, atom_j, entry.pair_class, bench.runs[plist.rtag])
+                swapped = bench.ref.pair(atom_i, atom_j, entry.pair_class, other)
+                differ += (own.force, own.energy, own.virial) != \
+                    (swapped.force, swapped.energy, swapped.virial)
+        await bench.play(issue_order(lists, rng), idle_rate=(0.0, 0.1, 0.05, 0.2)[phase])
+        await bench.drain()
+        bench.check_sums()
+        await bench.clear_sums()
+    bench.require_model()
+    counts = bench.counts
+    bench.finish()
+    assert differ > 200, f"only {differ} pairs depend on the run set"
+    assert counts["force"] > 250, "too few pairs with a force"

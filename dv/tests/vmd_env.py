@@ -46,6 +46,9 @@ GAP_TARGET         = 64
 FORCE_RMS_TARGET   = 1e-4
 ENERGY_TARGET      = 1e-5
 
+BOX_NAMES  = ("BOX_X", "BOX_Y", "BOX_Z")
+TILT_NAMES = ("BOX_BX", "BOX_CX", "BOX_CY")
+
 
 def pause_pattern(rng, probability):
     """Endless random pause bits for a channel."""
@@ -453,9 +456,20 @@ class VmdEnv:
         for name in names:
             await self.check_reg(name)
 
-    async def set_box(self, box_reg):
-        for axis, name in enumerate(("BOX_X", "BOX_Y", "BOX_Z")):
-            await self.write_reg(name, box_reg[axis])
+    async def set_box(self, box_reg, tilt_reg=None):
+        """Box registers; the off-diagonals (bx, cx, cy) are written only when given."""
+        for name, value in zip(BOX_NAMES, box_reg):
+            await self.write_reg(name, value)
+        if tilt_reg is not None:
+            for name, value in zip(TILT_NAMES, tilt_reg):
+                await self.write_reg(name, value)
+
+    def box_tilt(self, box):
+        """Off-diagonals a step writes: those of a skewed box, or zeros over a skewed box left before."""
+        tilt = tuple(getattr(box, "tilt_reg", None) or (0, 0, 0))
+        if any(tilt) or any(self.model.regs[name] for name in TILT_NAMES):
+            return tilt
+        return None
 
     # -------------------------------------------------------------------------
     # Ring
@@ -626,7 +640,7 @@ class VmdEnv:
     async def step(self, box, table_set, lists, energy=True, virial=True, slots=None, clear=True, check=True):
         """One whole step: loads, runs, STORE_FORCES and FENCE, checked against the model."""
         buffers = await self.write_inputs(box, table_set, lists, slots)
-        await self.set_box(box.box_reg)
+        await self.set_box(box.box_reg, self.box_tilt(box))
         descs = scenario.step_descriptors(buffers, box.count, box.ntypes, energy, virial, clear)
         npairs = sum(n for _, _, n in buffers.lists)
         start = self.cycle
@@ -662,9 +676,15 @@ async def make_env(dut, build=None, **kwargs):
 # Water box step
 # -----------------------------------------------------------------------------
 @lru_cache(maxsize=None)
-def water_case(atoms, seed):
-    """Water box, its half list with some scaled 1-4 pairs, and its tables."""
-    box, nlist, table_set = scenario.water_step(atoms, seed)
+def water_case(atoms, seed, shape=None):
+    """Water box, its half list with some scaled 1-4 pairs, and its tables.
+
+    shape names a skewed box of the model; None gives the orthorhombic box.
+    """
+    if shape is None:
+        box, nlist, table_set = scenario.water_step(atoms, seed)
+    else:
+        box, nlist, table_set = scenario.water_step(atoms, seed, shape=shape)
     nlist = water.mark_scaled(nlist, np.random.default_rng(seed), 64)
     return box, nlist, table_set
 
@@ -711,9 +731,9 @@ def report_targets(env, label, counters):
     return utilization
 
 
-async def water_step(env, atoms, seed, label="step"):
+async def water_step(env, atoms, seed, label="step", shape=None):
     """The step test: bit-exact against the model and accurate against float64."""
-    box, nlist, table_set = water_case(atoms, seed)
+    box, nlist, table_set = water_case(atoms, seed, shape)
     await env.write_reg("CNT_CTRL", 1)
     wall = time.time()
     info = await env.step(box, table_set, [nlist])

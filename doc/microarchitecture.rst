@@ -88,12 +88,17 @@ abort. ``irq_fence_set`` and ``irq_abort_set`` pulse to set bits 0 and 2.
 
 ``run_set0`` and ``run_set1`` are registers in the engine with the fields
 ``RUN_*`` of ``vmd_defs.vh``. When a RUN_PAIRS starts with tag t, set t is
-loaded from the box, cutoff, floor and class-map registers, the descriptor's
-energy and virial flags and the loaded ntypes. The engine computes
+loaded from the six box registers, the cutoff, floor and class-map registers,
+the descriptor's energy and virial flags and the loaded ntypes. The engine computes
 ``RUN_TOP = bitlength(CUTOFF2 - 1)`` and the effective floor
 ``max(min(FLOOR2, 2^RUN_TOP - 1), 2^(RUN_TOP - 8))`` when it samples, from
 register values taken three cycles before the start. A set is held until its tag
 is free (``tag_busy[t]`` low), and runs alternate tags.
+
+The off-diagonal registers ``BOX_BX``, ``BOX_CX`` and ``BOX_CY`` fill the top
+of the set, above the ntypes field, at ``RUN_BOX_BX_LSB``, ``RUN_BOX_CX_LSB``
+and ``RUN_BOX_CY_LSB``. The three words are contiguous, and the force pipeline
+reads them as one 96-bit field from ``RUN_TILT_LSB``.
 
 3.3 Ordering
 ------------

@@ -14,6 +14,9 @@ module vmd_desc_engine (
     box_x,
     box_y,
     box_z,
+    box_bx,
+    box_cx,
+    box_cy,
     cutoff2,
     floor2,
     class_map,
@@ -140,6 +143,9 @@ module vmd_desc_engine (
   input wire [POS_W-1:0] box_x;
   input wire [POS_W-1:0] box_y;
   input wire [POS_W-1:0] box_z;
+  input wire [POS_W-1:0] box_bx;
+  input wire [POS_W-1:0] box_cx;
+  input wire [POS_W-1:0] box_cy;
   input wire [R2_W-1:0] cutoff2;
   input wire [R2_W-1:0] floor2;
   input wire [CMAP_W-1:0] class_map;
@@ -309,6 +315,9 @@ module vmd_desc_engine (
       .box_x       (box_x),
       .box_y       (box_y),
       .box_z       (box_z),
+      .box_bx      (box_bx),
+      .box_cx      (box_cx),
+      .box_cy      (box_cy),
       .cutoff2     (cutoff2),
       .floor2      (floor2),
       .class_map   (class_map),

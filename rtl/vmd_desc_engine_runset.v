@@ -8,6 +8,9 @@ module vmd_desc_engine_runset (
     box_x,
     box_y,
     box_z,
+    box_bx,
+    box_cx,
+    box_cy,
     cutoff2,
     floor2,
     class_map,
@@ -28,6 +31,9 @@ module vmd_desc_engine_runset (
   input wire [POS_W-1:0] box_x;
   input wire [POS_W-1:0] box_y;
   input wire [POS_W-1:0] box_z;
+  input wire [POS_W-1:0] box_bx;
+  input wire [POS_W-1:0] box_cx;
+  input wire [POS_W-1:0] box_cy;
   input wire [R2_W-1:0] cutoff2;
   input wire [R2_W-1:0] floor2;
   input wire [CMAP_W-1:0] class_map;
@@ -51,6 +57,9 @@ module vmd_desc_engine_runset (
   reg     [    POS_W-1:0] snap1_box_x_reg;
   reg     [    POS_W-1:0] snap1_box_y_reg;
   reg     [    POS_W-1:0] snap1_box_z_reg;
+  reg     [    POS_W-1:0] snap1_box_bx_reg;
+  reg     [    POS_W-1:0] snap1_box_cx_reg;
+  reg     [    POS_W-1:0] snap1_box_cy_reg;
   reg     [     R2_W-1:0] snap1_cutoff2_reg;
   reg     [     R2_W-1:0] snap1_floor2_reg;
   reg     [   CMAP_W-1:0] snap1_cmap_reg;
@@ -58,6 +67,9 @@ module vmd_desc_engine_runset (
   reg     [    POS_W-1:0] snap2_box_x_reg;
   reg     [    POS_W-1:0] snap2_box_y_reg;
   reg     [    POS_W-1:0] snap2_box_z_reg;
+  reg     [    POS_W-1:0] snap2_box_bx_reg;
+  reg     [    POS_W-1:0] snap2_box_cx_reg;
+  reg     [    POS_W-1:0] snap2_box_cy_reg;
   reg     [     R2_W-1:0] snap2_cutoff2_reg;
   reg     [     R2_W-1:0] snap2_floor2_reg;
   reg     [   CMAP_W-1:0] snap2_cmap_reg;
@@ -66,6 +78,9 @@ module vmd_desc_engine_runset (
   reg     [    POS_W-1:0] snap3_box_x_reg;
   reg     [    POS_W-1:0] snap3_box_y_reg;
   reg     [    POS_W-1:0] snap3_box_z_reg;
+  reg     [    POS_W-1:0] snap3_box_bx_reg;
+  reg     [    POS_W-1:0] snap3_box_cx_reg;
+  reg     [    POS_W-1:0] snap3_box_cy_reg;
   reg     [     R2_W-1:0] snap3_cutoff2_reg;
   reg     [     R2_W-1:0] snap3_floor_reg;
   reg     [   CMAP_W-1:0] snap3_cmap_reg;
@@ -122,6 +137,9 @@ module vmd_desc_engine_runset (
     snap1_box_x_reg   <= box_x;
     snap1_box_y_reg   <= box_y;
     snap1_box_z_reg   <= box_z;
+    snap1_box_bx_reg  <= box_bx;
+    snap1_box_cx_reg  <= box_cx;
+    snap1_box_cy_reg  <= box_cy;
     snap1_cutoff2_reg <= cutoff2;
     snap1_floor2_reg  <= floor2;
     snap1_cmap_reg    <= class_map;
@@ -130,6 +148,9 @@ module vmd_desc_engine_runset (
     snap2_box_x_reg   <= snap1_box_x_reg;
     snap2_box_y_reg   <= snap1_box_y_reg;
     snap2_box_z_reg   <= snap1_box_z_reg;
+    snap2_box_bx_reg  <= snap1_box_bx_reg;
+    snap2_box_cx_reg  <= snap1_box_cx_reg;
+    snap2_box_cy_reg  <= snap1_box_cy_reg;
     snap2_cutoff2_reg <= snap1_cutoff2_reg;
     snap2_floor2_reg  <= snap1_floor2_reg;
     snap2_cmap_reg    <= snap1_cmap_reg;
@@ -139,6 +160,9 @@ module vmd_desc_engine_runset (
     snap3_box_x_reg   <= snap2_box_x_reg;
     snap3_box_y_reg   <= snap2_box_y_reg;
     snap3_box_z_reg   <= snap2_box_z_reg;
+    snap3_box_bx_reg  <= snap2_box_bx_reg;
+    snap3_box_cx_reg  <= snap2_box_cx_reg;
+    snap3_box_cy_reg  <= snap2_box_cy_reg;
     snap3_cutoff2_reg <= snap2_cutoff2_reg;
     snap3_floor_reg   <= floor_over ? floor_cap : floor_above ? snap2_floor2_reg : floor_min;
     snap3_cmap_reg    <= snap2_cmap_reg;
@@ -155,6 +179,9 @@ module vmd_desc_engine_runset (
   reg [RUN_SET_W-1:0] run_set_reg[0:1];
 
   wire [RUN_SET_W-1:0] run_set_value = {
+    snap3_box_cy_reg,
+    snap3_box_cx_reg,
+    snap3_box_bx_reg,
     run_ntypes,
     snap3_top_reg,
     run_virial,

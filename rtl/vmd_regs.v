@@ -34,6 +34,9 @@ module vmd_regs (
     box_x,
     box_y,
     box_z,
+    box_bx,
+    box_cx,
+    box_cy,
     cutoff2,
     floor2,
     class_map,
@@ -113,6 +116,9 @@ module vmd_regs (
   output wire [POS_W-1:0] box_x;
   output wire [POS_W-1:0] box_y;
   output wire [POS_W-1:0] box_z;
+  output wire [POS_W-1:0] box_bx;
+  output wire [POS_W-1:0] box_cx;
+  output wire [POS_W-1:0] box_cy;
   output wire [R2_W-1:0] cutoff2;
   output wire [R2_W-1:0] floor2;
   output wire [CMAP_W-1:0] class_map;
@@ -214,7 +220,7 @@ module vmd_regs (
         REG_BOX_X, REG_BOX_Y, REG_BOX_Z, REG_CUTOFF2, REG_FLOOR2, REG_CLASS_MAP, REG_FLAGS,
         REG_LOADED, REG_ATOM_COUNT, REG_CNT_CTRL, REG_CNT_BUSY, REG_CNT_RUN, REG_CNT_ISSUE,
         REG_CNT_STALL_BANK, REG_CNT_STALL_EMPTY, REG_CNT_STALL_CREDIT, REG_CNT_GAP_MAX,
-        REG_ENERGY_LO, REG_ENERGY_HI:
+        REG_ENERGY_LO, REG_ENERGY_HI, REG_BOX_BX, REG_BOX_CX, REG_BOX_CY:
         is_mapped = 1'b1;
         default: is_mapped = 1'b0;
       endcase
@@ -232,6 +238,9 @@ module vmd_regs (
   wire w_box_x = write_fire && (w_offset == REG_BOX_X);
   wire w_box_y = write_fire && (w_offset == REG_BOX_Y);
   wire w_box_z = write_fire && (w_offset == REG_BOX_Z);
+  wire w_box_bx = write_fire && (w_offset == REG_BOX_BX);
+  wire w_box_cx = write_fire && (w_offset == REG_BOX_CX);
+  wire w_box_cy = write_fire && (w_offset == REG_BOX_CY);
   wire w_cutoff2 = write_fire && (w_offset == REG_CUTOFF2);
   wire w_floor2 = write_fire && (w_offset == REG_FLOOR2);
   wire w_class_map = write_fire && (w_offset == REG_CLASS_MAP);
@@ -260,6 +269,9 @@ module vmd_regs (
   reg  [      POS_W-1:0] box_x_reg;
   reg  [      POS_W-1:0] box_y_reg;
   reg  [      POS_W-1:0] box_z_reg;
+  reg  [      POS_W-1:0] box_bx_reg;
+  reg  [      POS_W-1:0] box_cx_reg;
+  reg  [      POS_W-1:0] box_cy_reg;
   reg  [       R2_W-1:0] cutoff2_reg;
   reg  [       R2_W-1:0] floor2_reg;
   reg  [     CMAP_W-1:0] class_map_reg;
@@ -282,6 +294,9 @@ module vmd_regs (
       box_x_reg      <= {POS_W{1'b0}};
       box_y_reg      <= {POS_W{1'b0}};
       box_z_reg      <= {POS_W{1'b0}};
+      box_bx_reg     <= {POS_W{1'b0}};
+      box_cx_reg     <= {POS_W{1'b0}};
+      box_cy_reg     <= {POS_W{1'b0}};
       cutoff2_reg    <= CUTOFF2_RESET;
       floor2_reg     <= {R2_W{1'b0}};
       class_map_reg  <= CMAP_RESET;
@@ -322,6 +337,15 @@ module vmd_regs (
       if (w_box_z) begin
         box_z_reg <= (box_z_reg & w_keep) | w_new;
       end
+      if (w_box_bx) begin
+        box_bx_reg <= (box_bx_reg & w_keep) | w_new;
+      end
+      if (w_box_cx) begin
+        box_cx_reg <= (box_cx_reg & w_keep) | w_new;
+      end
+      if (w_box_cy) begin
+        box_cy_reg <= (box_cy_reg & w_keep) | w_new;
+      end
       if (w_cutoff2) begin
         cutoff2_reg <= (cutoff2_reg & w_keep) | w_new;
       end
@@ -342,6 +366,9 @@ module vmd_regs (
   assign box_x           = box_x_reg;
   assign box_y           = box_y_reg;
   assign box_z           = box_z_reg;
+  assign box_bx          = box_bx_reg;
+  assign box_cx          = box_cx_reg;
+  assign box_cy          = box_cy_reg;
   assign cutoff2         = cutoff2_reg;
   assign floor2          = floor2_reg;
   assign class_map       = class_map_reg;
@@ -567,6 +594,9 @@ module vmd_regs (
       REG_CNT_GAP_MAX: read_value = gap_max_reg;
       REG_ENERGY_LO: read_value = energy_total[31:0];
       REG_ENERGY_HI: read_value = energy_total[63:32];
+      REG_BOX_BX: read_value = box_bx_reg;
+      REG_BOX_CX: read_value = box_cx_reg;
+      REG_BOX_CY: read_value = box_cy_reg;
       default: read_value = 32'd0;
     endcase
   end

@@ -157,6 +157,9 @@ module vmd_top (
   wire [                      POS_W-1:0] box_x;
   wire [                      POS_W-1:0] box_y;
   wire [                      POS_W-1:0] box_z;
+  wire [                      POS_W-1:0] box_bx;
+  wire [                      POS_W-1:0] box_cx;
+  wire [                      POS_W-1:0] box_cy;
   wire [                       R2_W-1:0] cutoff2;
   wire [                       R2_W-1:0] floor2;
   wire [                     CMAP_W-1:0] class_map;
@@ -350,6 +353,9 @@ module vmd_top (
       .box_x            (box_x),
       .box_y            (box_y),
       .box_z            (box_z),
+      .box_bx           (box_bx),
+      .box_cx           (box_cx),
+      .box_cy           (box_cy),
       .cutoff2          (cutoff2),
       .floor2           (floor2),
       .class_map        (class_map),
@@ -398,6 +404,9 @@ module vmd_top (
       .box_x            (box_x),
       .box_y            (box_y),
       .box_z            (box_z),
+      .box_bx           (box_bx),
+      .box_cx           (box_cx),
+      .box_cy           (box_cy),
       .cutoff2          (cutoff2),
       .floor2           (floor2),
       .class_map        (class_map),

@@ -43,6 +43,9 @@
 #define VMD_REG_CNT_GAP_MAX       0x09Cu
 #define VMD_REG_ENERGY_LO         0x0A0u
 #define VMD_REG_ENERGY_HI         0x0A4u
+#define VMD_REG_BOX_BX            0x0B0u
+#define VMD_REG_BOX_CX            0x0B4u
+#define VMD_REG_BOX_CY            0x0B8u
 
 /* ----------------------------------------------------------------------------
  * Reset and fixed values

@@ -138,7 +138,8 @@ class Harness:
         self.chained = []
         self.run_length = None
         self.reset_state()
-        self.regs = dict(box_x=0, box_y=0, box_z=0, cutoff2=0x00A3D70A, floor2=0, class_map=0x5F3015)
+        self.regs = dict(box_x=0, box_y=0, box_z=0, box_bx=0, box_cx=0, box_cy=0, cutoff2=0x00A3D70A, floor2=0,
+                         class_map=0x5F3015)
 
     def reset_state(self):
         self.fetch_jobs = deque()

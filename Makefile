@@ -133,14 +133,18 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call elab_check,$(TOP_$*),-F $(LIST_$*))
 
 # ----------------------------------------------------------------------------
-# Full 4,096-atom step on both builds, outside the per-landing tests
+# Full 4,096-atom steps on both builds, outside the per-landing tests
 # ----------------------------------------------------------------------------
+# The orthorhombic box and the two skewed boxes, every case named *full_box*
+FULL_TESTS := top_step top_step_large top_triclinic top_triclinic_large
+FULL_JOBS  ?= 4
+
 .PHONY: test-full
 test-full: $(VENV_STAMP)
-	rm -rf $(TEST_DIR)/top_step $(TEST_DIR)/top_step_large
-	VMD_FULL_BOX=1 $(MAKE) --no-print-directory -k -j2 run-top_step run-top_step_large \
-	  COCOTB_TEST_FILTER=step_full_box || true
-	$(PYTHON) dv/tests/results.py --dir $(TEST_DIR) --filtered top_step top_step_large
+	rm -rf $(addprefix $(TEST_DIR)/,$(FULL_TESTS))
+	VMD_FULL_BOX=1 $(MAKE) --no-print-directory -k -j$(FULL_JOBS) $(addprefix run-,$(FULL_TESTS)) \
+	  COCOTB_TEST_FILTER=full_box || true
+	$(PYTHON) dv/tests/results.py --dir $(TEST_DIR) --filtered $(FULL_TESTS)
 
 # ----------------------------------------------------------------------------
 # Cycle model of list dealing and gather scheduling

@@ -85,36 +85,58 @@ table.
 
 .. table:: Top-level test modules
 
-   ==================  ============================================================================
-   Module              Cases
-   ==================  ============================================================================
-   ``top_regs``        reset values and an access in the first cycle after reset, access rules,
-                       a fence bit cleared in the cycle the FENCE sets it, counters cleared in
-                       every cycle of a busy stretch
-   ``top_ring``        ring wrap, doorbells while busy, high ring address, odd size, fence counts
-   ``top_store``       loads then STORE_FORCES clear=1 and FENCE irq=1, irq masking
-   ``top_step``        full step on a water box: bit-exact, zero sum, float64 accuracy, utilization
-   ``top_step_large``  the step on the large build
-   ``top_order``       bit-identical forces across list orderings, splits and backpressure seeds
-   ``top_overlap``     store between runs, registers rewritten per run, alternating i types
-   ``top_perf``        utilization and idle gaps of back-to-back runs
-   ``top_corners``     one bank, same j everywhere, boundary, exact cutoff, coincident atoms,
-                       empty and one-entry lists, accumulator overflow, scalar saturation
-   ``top_abort``       abort in the middle of a list then a step, abort then a new ring at once
-   ``top_errors``      every cause code with its address and interrupt, a list read error of the
-                       third of four back-to-back runs while the first still issues
-   ``top_reset``       reset alone in mid-run, mid-store and mid-load, doorbell in the sweep
-   ``top_random``      random rings on fixed seeds with reloads, stores, fences, varied lists and
-                       doorbells while busy, failing descriptors and aborts with recovery, every
-                       store, register and counter
-   ``top_macros``      RAMs tiled onto the macro models: loads, an abort in the middle of a list,
-                       then a step in two back-to-back runs, with backpressure on every channel
-   ==================  ============================================================================
+   =======================  ============================================================================
+   Module                   Cases
+   =======================  ============================================================================
+   ``top_regs``             reset values and an access in the first cycle after reset, access rules,
+                            a fence bit cleared in the cycle the FENCE sets it, counters cleared in
+                            every cycle of a busy stretch
+   ``top_ring``             ring wrap, doorbells while busy, high ring address, odd size, fence counts
+   ``top_store``            loads then STORE_FORCES clear=1 and FENCE irq=1, irq masking
+   ``top_step``             full step on a water box: bit-exact, zero sum, float64 accuracy, utilization
+   ``top_step_large``       the step on the large build
+   ``top_triclinic``        the step on a rhombic dodecahedron and on a truncated octahedron of water,
+                            pairs that take the b shift, the a shift or both in each direction, pairs
+                            on the half-box plane with odd register values, the skew at its limits in
+                            four sign patterns and every box register at its maximum, pairs at the
+                            cutoff and one below it across skewed faces, the box changed between
+                            back-to-back runs and rewritten while two runs are in flight, and the
+                            reset values, access and byte strobes of ``BOX_BX``, ``BOX_CX`` and
+                            ``BOX_CY``
+   ``top_triclinic_large``  the step on the rhombic dodecahedron on the large build
+   ``top_order``            bit-identical forces across list orderings, splits and backpressure seeds
+   ``top_overlap``          store between runs, registers rewritten per run, alternating i types
+   ``top_perf``             utilization and idle gaps of back-to-back runs
+   ``top_corners``          one bank, same j everywhere, boundary, exact cutoff, coincident atoms,
+                            empty and one-entry lists, accumulator overflow, scalar saturation
+   ``top_abort``            abort in the middle of a list then a step, abort then a new ring at once
+   ``top_errors``           every cause code with its address and interrupt, a list read error of the
+                            third of four back-to-back runs while the first still issues
+   ``top_reset``            reset alone in mid-run, mid-store and mid-load, doorbell in the sweep
+   ``top_random``           random rings on fixed seeds with reloads, stores, fences, varied lists and
+                            doorbells while busy, failing descriptors and aborts with recovery, every
+                            store, register and counter
+   ``top_macros``           RAMs tiled onto the macro models: loads, an abort in the middle of a list,
+                            then a step in two back-to-back runs, with backpressure on every channel
+   =======================  ============================================================================
 
-The full 4,096-atom step runs as ``step_full_box`` of ``top_step`` and
-``top_step_large`` through ``make test-full``, which sets ``VMD_FULL_BOX=1``.
-``make test`` skips these two cases and runs the reduced box of 768 atoms, so
-that the per-landing run stays short.
+The skewed-box corner cases of ``top_triclinic`` use a few dozen atoms in
+boxes just over twice the 0.8 nm cutoff, so that pairs inside the cutoff reach
+across the skewed faces. Every pair set runs twice, listed as (i, j) and then
+as (j, i), with a STORE_FORCES after each run. No two pairs share an atom, so
+besides matching the model the two stores must be equal and the two atoms of
+each pair must hold exact negatives. A pair whose nearest image, found in
+float64 among 27 images, lies inside the cutoff must give a force, and one
+outside it must give none. The box-change cases require ``CNT_GAP_MAX`` of at
+most 64 cycles over their runs, and each of their runs must give other forces
+under the box of the run before, so that a run that took a stale box fails.
+
+The full 4,096-atom steps run as the cases named ``full_box`` of ``top_step``,
+``top_step_large``, ``top_triclinic`` and ``top_triclinic_large`` through
+``make test-full``, which sets ``VMD_FULL_BOX=1``. They cover the orthorhombic
+box and both skewed shapes on each build. ``make test`` skips these cases and
+runs reduced boxes of 768 atoms (orthorhombic) and 820 atoms (skewed), so that
+the per-landing run stays short.
 
 4. Formal proofs
 ================

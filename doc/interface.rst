@@ -511,7 +511,8 @@ half units of 2^-25 nm.
 4. The distances along the axes are ``d_x = floor(|x2| / 2)``,
    ``d_y = floor(|y1| / 2)`` and ``d_z = floor(|z0| / 2)`` in units of
    2^-24 nm, and ``sgn_x``, ``sgn_y`` and ``sgn_z`` are set when x2, y1 and z0
-   are negative.
+   are below zero. A term or sum of zero is not below zero, whatever the signs
+   of step 2.
 5. When any ``d_k`` is 2^28 or more, ``r2 = 2^32 - 1``. Otherwise
    ``r2 = min(sum over k of floor(d_k^2 / 2^24), 2^32 - 1)``, in 2^-24 nm^2.
 

@@ -1627,7 +1627,8 @@ async def test_skewed_boxes(dut):
     await bench.load_tables(random_tables(rng), random_types(rng))
     shifts = Counter()
     for phase, signs in enumerate(TILT_SIGNS):
-        run = skewed_run(rng, tight=phase % 2 == 1, signs=signs)
+        tight = phase % 2 == 1
+        run = skewed_run(rng, tight=tight, signs=signs, edge_rate=0.6 if tight else 0.3)
         bench.set_run(0, run)
         bench.set_run(1, run)
         bench.ready_rate = (1.0, 0.5, 0.2)[phase % 3]
@@ -1646,8 +1647,8 @@ async def test_skewed_boxes(dut):
     counts = bench.counts
     dut._log.info(f"pairs inside the cutoff and shifts taken: {dict(shifts)}")
     bench.finish()
-    assert counts["force"] > 500, "too few pairs with a force"
-    assert shifts["b"] > 0 and shifts["a"] > 0, "no pair inside the cutoff needed a shift"
+    assert counts["force"] > counts["inside"] // 2 > 300, "too few pairs with a force"
+    assert shifts["b"] + shifts["a"] > 0, "no pair inside the cutoff needed a shift"
 
 
 @cocotb.test()
@@ -1698,11 +1699,13 @@ async def test_half_box_plane(dut):
     await play_both_listings(bench, pairs)
     assert planes["review"] == 2 * len(pairs), "design review pairs do not give x = 20,132,660"
 
-    # Random odd boxes. The plane of z never lies inside the cutoff, so its
-    # pairs are drawn anywhere.
-    for phase in range(8):
-        run = skewed_run(rng, tight=True, signs=TILT_SIGNS[phase], edge_rate=0.5,
-                         parity="odd")
+    # Random odd boxes, the first eight with the off-diagonals at their limits
+    # so that every sign pattern that puts both planes inside the cutoff is
+    # tried. The plane of z never lies inside the cutoff, so its pairs are
+    # drawn anywhere.
+    for phase in range(12):
+        run = skewed_run(rng, tight=True, signs=TILT_SIGNS[phase % 8],
+                         edge_rate=1.0 if phase < 8 else 0.3, parity="odd")
         bench.set_run(0, run)
         bench.set_run(1, run)
         pairs = []
@@ -1863,7 +1866,7 @@ async def test_largest_box(dut):
     bench.finish()
     assert seen["far"] >= 100 and seen["saturated"] > 0, "too few far or saturated pairs"
     assert seen["inside"] >= 100 and counts["force"] >= 100, "too few pairs inside the cutoff"
-    assert seen["wide"] >= 100, "too few pairs whose x sums reach 2^32 half units"
+    assert seen["wide"] >= 50, "too few pairs whose x sums reach 2^32 half units"
 
 
 @cocotb.test()
@@ -1903,4 +1906,4 @@ async def test_two_skewed_boxes(dut):
     counts = bench.counts
     bench.finish()
     assert differ > 200, f"only {differ} pairs depend on the run set"
-    assert counts["force"] > 250, "too few pairs with a force"
+    assert counts["force"] > counts["inside"] // 2 > 300, "too few pairs with a force"

@@ -117,9 +117,10 @@ def step_descriptors(buffers, atom_count, ntypes, energy=True, virial=True, clea
 
 def water_step(atoms, seed, cutoff2=DEFAULT_CUTOFF2, list_cutoff=0.8, shape="ortho"):
     """Water box of a shape in system.SHAPES, its half list and tables for the given cutoff."""
-    box = water.water_box(atoms, seed=seed, shape=shape)
-    if shape != "ortho" and not box.within_limits(list_cutoff, cutoff2):
+    box_reg, tilt_reg = water.shape_registers(shape, atoms / water.ATOM_DENSITY)
+    if shape != "ortho" and not water.within_limits(box_reg, tilt_reg, list_cutoff, cutoff2):
         raise ValueError("a %s box of %d atoms is too small for the cutoff" % (shape, atoms))
+    box = water.water_box(atoms, seed=seed, shape=shape)
     nlist = water.half_list(box, list_cutoff)
     table_set = tables.generate(cutoff2, c6_unit=box.c6_unit, c12_unit=box.c12_unit)
     return box, nlist, table_set

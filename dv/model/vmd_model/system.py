@@ -108,18 +108,7 @@ class System:
         return tuple(v & 0xFFFFFFFF for v in self.tilt_reg)
 
     def within_limits(self, cutoff_nm, cutoff2=None):
-        """Skew limits of the geometry and a cutoff below half the shortest diagonal.
-
-        With the CUTOFF2 value given, a pair half a diagonal apart must also
-        fall outside the cutoff after the distance is truncated to 2^-24 nm.
-        """
-        ax, by, cz = self.box_reg
-        bx, cx, cy = self.tilt_reg
-        skew = 2 * abs(bx) <= ax and 2 * abs(cx) <= ax and 2 * abs(cy) <= by
-        inside = 2.0 * cutoff_nm < min(self.box_reg) * tables.LENGTH_UNIT
-        if cutoff2 is not None:
-            inside = inside and all(cutoff2 <= ((length >> 1) ** 2 >> 24) for length in self.box_reg)
-        return skew and inside
+        return within_limits(self.box_reg, self.tilt_reg, cutoff_nm, cutoff2)
 
     def positions_nm(self):
         if self.orthorhombic:
@@ -157,6 +146,21 @@ class System:
         if key in self.excluded:
             return numeric.CLASS_EXCLUDED
         return numeric.CLASS_NORMAL
+
+
+def within_limits(box_reg, tilt_reg, cutoff_nm, cutoff2=None):
+    """Skew limits of the geometry and a cutoff below half the shortest diagonal.
+
+    With the CUTOFF2 value given, a pair half a diagonal apart must also fall
+    outside the cutoff after its distance is truncated to 2^-24 nm.
+    """
+    ax, by, _ = box_reg
+    bx, cx, cy = tilt_reg
+    skew = 2 * abs(bx) <= ax and 2 * abs(cx) <= ax and 2 * abs(cy) <= by
+    inside = 2.0 * cutoff_nm < min(box_reg) * tables.LENGTH_UNIT
+    if cutoff2 is not None:
+        inside = inside and all(cutoff2 <= ((length >> 1) ** 2 >> 24) for length in box_reg)
+    return skew and inside
 
 
 def quantize_types(ntypes=len(TYPE_PARAMS)):
@@ -481,14 +485,6 @@ def find_pairs_skewed(system, cutoff_nm):
     j = np.concatenate(found_j)
     order = np.lexsort((j, i))
     return i[order], j[order]
-
-
-def brute_force_pairs(system, cutoff_nm):
-    """Every unordered pair by the nearest of 27 images, without cells (i < j)."""
-    i, j = np.triu_indices(system.count, k=1)
-    rvec = reference.pair_vectors(system, i, j)
-    close = np.sum(rvec * rvec, axis=1) < cutoff_nm * cutoff_nm
-    return i[close], j[close]
 
 
 def half_list(system, cutoff_nm=0.8, skin=0.0, include_excluded=True):

@@ -9,6 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
+from vmd_model import model
+
 # Must match the parameters of tb_regs
 NUM_PIPES = 4
 NUM_BANKS = 8
@@ -785,3 +787,159 @@ async def test_reset_in_traffic(dut):
         for offset, name, _, reset, _ in REGISTERS:
             value = await tb.read_ok(offset)
             assert value == reset, f"{name} reads 0x{value:08x} after reset"
+
+
+# -----------------------------------------------------------------------------
+# Off-diagonal box registers
+# -----------------------------------------------------------------------------
+TILT_REGISTERS = ("BOX_BX", "BOX_CX", "BOX_CY")
+TILT_OUTPUTS = {"BOX_BX": "box_bx", "BOX_CX": "box_cx", "BOX_CY": "box_cy"}
+BOX_OUTPUTS = {"BOX_X": "box_x", "BOX_Y": "box_y", "BOX_Z": "box_z", "CUTOFF2": "cutoff2",
+               "FLOOR2": "floor2", "CLASS_MAP": "class_map", **TILT_OUTPUTS}
+WRITABLE_NEIGHBOURS = ("BOX_X", "BOX_Y", "BOX_Z", "CUTOFF2", "FLOOR2", "CLASS_MAP")
+TILT_NEIGHBOURS = WRITABLE_NEIGHBOURS + ("ENERGY_LO", "ENERGY_HI")
+TILT_GAPS = (0x0A8, 0x0AC, 0x0BC, 0x0C0)
+
+
+def tilt_values(rng):
+    """Edge values, walking ones and zeros, and random values."""
+    values = [0, MASK32, 0x80000000, 0x7FFFFFFF, 0x55555555, 0xAAAAAAAA, 1, 0xFFFFFFFE]
+    values += [1 << bit for bit in range(32)] + [MASK32 ^ (1 << bit) for bit in range(32)]
+    return values + [rng.getrandbits(32) for _ in range(16)]
+
+
+def check_box_outputs(dut, reference):
+    for name, port in BOX_OUTPUTS.items():
+        got = int(getattr(dut, port).value)
+        want = reference.regs[name]
+        assert got == want, f"{port} is 0x{got:08x}, {name} holds 0x{want:08x}"
+
+
+async def check_tilt_reads(tb, reference):
+    for name in TILT_REGISTERS + TILT_NEIGHBOURS:
+        offset = model.OFFSET[name]
+        want, mask, _ = reference.read(offset)
+        got = await tb.read_ok(offset)
+        assert got & mask == want, f"{name} reads 0x{got:08x}, expected 0x{want:08x}"
+    for offset in TILT_GAPS:
+        assert await tb.read(offset) == (0, SLVERR), f"0x{offset:03x} is not unmapped"
+
+
+class PinReader:
+    """Single reads on the register port, driven at falling edges."""
+
+    def __init__(self, dut):
+        self.dut = dut
+
+    async def read(self, offset):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.s_axil_araddr.value = offset
+        dut.s_axil_arvalid.value = 1
+        dut.s_axil_rready.value = 1
+        pending = True
+        for _ in range(20):
+            if int(dut.s_axil_rvalid.value):
+                value = int(dut.s_axil_rdata.value)
+                resp = int(dut.s_axil_rresp.value)
+                await FallingEdge(dut.clk)
+                dut.s_axil_arvalid.value = 0
+                return value, resp
+            accepted = pending and int(dut.s_axil_arready.value)
+            await FallingEdge(dut.clk)
+            if accepted:
+                pending = False
+                dut.s_axil_arvalid.value = 0
+        raise AssertionError(f"no read data for 0x{offset:03x}")
+
+
+@cocotb.test()
+async def test_tilt_reset(dut):
+    """BOX_BX, BOX_CX and BOX_CY reset to zero, also after being written,
+    and the addresses around them stay unmapped."""
+    tb = Testbench(dut)
+    reference = model.VmdModel(memory=None)
+    await tb.reset()
+    check_box_outputs(dut, reference)
+    await check_tilt_reads(tb, reference)
+
+    # Written, then reset with a write in flight
+    rng = random.Random(20)
+    for name in TILT_REGISTERS:
+        await tb.write_ok(model.OFFSET[name], rng.getrandbits(32) | 0x8000_0001)
+    writes = [cocotb.start_soon(tb.write(model.OFFSET[name], MASK32)) for name in TILT_REGISTERS]
+    await tb.cycles(3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await tb.cycles(3)
+    for task in writes:
+        task.cancel()
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    check_box_outputs(dut, reference)
+    await check_tilt_reads(tb, reference)
+
+
+@cocotb.test()
+async def test_tilt_access(dut):
+    """Full 32-bit values in each off-diagonal register read back and reach
+    its output, and the registers around them are unaffected both ways."""
+    tb = Testbench(dut)
+    reference = model.VmdModel(memory=None)
+    await tb.reset()
+    rng = random.Random(21)
+    for name in WRITABLE_NEIGHBOURS:
+        value = rng.getrandbits(32)
+        await tb.write_ok(model.OFFSET[name], value)
+        reference.write(model.OFFSET[name], value)
+
+    for name in TILT_REGISTERS:
+        offset = model.OFFSET[name]
+        for count, value in enumerate(tilt_values(rng)):
+            await tb.write_ok(offset, value)
+            reference.write(offset, value)
+            check_box_outputs(dut, reference)
+            assert await tb.read_ok(offset) == value, f"{name} lost 0x{value:08x}"
+            if count % 8 == 0:
+                await check_tilt_reads(tb, reference)
+
+    # Writes to the neighbours and the gaps leave the off-diagonals alone
+    for _ in range(4):
+        for name in WRITABLE_NEIGHBOURS:
+            value = rng.getrandbits(32)
+            await tb.write_ok(model.OFFSET[name], value)
+            reference.write(model.OFFSET[name], value)
+        for offset in TILT_GAPS:
+            assert await tb.write(offset, rng.getrandbits(32)) == SLVERR
+        check_box_outputs(dut, reference)
+        await check_tilt_reads(tb, reference)
+
+
+@cocotb.test()
+async def test_tilt_byte_strobes(dut):
+    """Every strobe pattern on each off-diagonal register, as one transfer,
+    changes exactly the strobed bytes."""
+    tb = Testbench(dut, master=False)
+    await tb.reset()
+    pins = PinDriver(dut)
+    reader = PinReader(dut)
+    reference = model.VmdModel(memory=None)
+    rng = random.Random(22)
+    for name in TILT_REGISTERS:
+        offset = model.OFFSET[name]
+        for _ in range(2):
+            patterns = list(range(16))
+            rng.shuffle(patterns)
+            for strobe in patterns:
+                value = rng.getrandbits(32)
+                resp, _ = await pins.write(offset, value, strobe)
+                assert resp == OKAY, f"{name} strobe {strobe:04b} answered {resp}"
+                reference.write(offset, value, strobe)
+                await tb.cycles(1)
+                check_box_outputs(dut, reference)
+                got, resp = await reader.read(offset)
+                want = reference.regs[name]
+                assert resp == OKAY
+                assert got == want, (
+                    f"{name} strobe {strobe:04b}: reads 0x{got:08x}, expected 0x{want:08x}")

@@ -5,14 +5,14 @@
 import pathlib
 import random
 import re
-from collections import deque
+from collections import Counter, deque
 from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from vmd_model import image, numeric
+from vmd_model import image, model, numeric
 from vmd_model.model import VmdModel
 
 
@@ -63,6 +63,11 @@ RUN_FIELDS = (  # name, lsb, width of a run register set
     ("top", 186, 6),
     ("ntypes", 192, 7),
 )
+TILT_FIELDS = (  # off-diagonals appended to the set
+    ("box_bx", 199, 32),
+    ("box_cx", 231, 32),
+    ("box_cy", 263, 32),
+)
 
 
 def table_floor(cutoff2, floor2):
@@ -77,6 +82,10 @@ def list_beats(nlists, npairs):
 
 def unpack_run_set(value):
     return {name: (value >> lsb) & ((1 << width) - 1) for name, lsb, width in RUN_FIELDS}
+
+
+def unpack_tilt(value):
+    return {name: (value >> lsb) & ((1 << width) - 1) for name, lsb, width in TILT_FIELDS}
 
 
 # -----------------------------------------------------------------------------
@@ -519,6 +528,7 @@ class Harness:
             length = self.run_length(nlists, npairs) if self.run_length else max(1, npairs // 4)
             run = Run(tag, nlists, npairs, now, length)
             run.set = unpack_run_set(int(getattr(dut, f"run_set{tag}").value))
+            run.tilt = unpack_tilt(int(getattr(dut, f"run_set{tag}").value))
             # List jobs count the runs since reset or abort, empty lists too
             list_tag = self.run_number % LIST_TAGS
             self.run_number += 1
@@ -1425,3 +1435,158 @@ async def test_reset_in_run(dut):
     h.set_tail(len(ring))
     await settle(h)
     assert dut_value(dut, "completed") == len(ring)
+
+
+# -----------------------------------------------------------------------------
+# Off-diagonal box registers in the run sets
+# -----------------------------------------------------------------------------
+M32 = (1 << 32) - 1
+REGISTER_NAMES = {
+    "box_x": "BOX_X",
+    "box_y": "BOX_Y",
+    "box_z": "BOX_Z",
+    "box_bx": "BOX_BX",
+    "box_cx": "BOX_CX",
+    "box_cy": "BOX_CY",
+    "cutoff2": "CUTOFF2",
+    "floor2": "FLOOR2",
+    "class_map": "CLASS_MAP",
+}
+
+
+def box_settings(box, tilt, cutoff2=0x00A3D70A, floor2=0, class_map=0x5F3015):
+    """Register values of one box; tilt is (bx, cx, cy), signed."""
+    return dict(box_x=box[0], box_y=box[1], box_z=box[2], box_bx=tilt[0] & M32,
+                box_cx=tilt[1] & M32, box_cy=tilt[2] & M32, cutoff2=cutoff2, floor2=floor2,
+                class_map=class_map)
+
+
+def write_run_registers(h, reference, settings):
+    """Firmware's register writes, to the engine's inputs and to the model."""
+    h.set_regs(**settings)
+    for name, value in settings.items():
+        reference.write(model.OFFSET[REGISTER_NAMES[name]], value)
+
+
+def expected_sets(reference, desc):
+    """Box, cutoff and off-diagonal fields that the model samples for desc."""
+    regs = reference.run_registers(desc)
+    fields = dict(box_x=regs.box[0], box_y=regs.box[1], box_z=regs.box[2], cutoff2=regs.cutoff2,
+                  floor=numeric.table_floor(regs.cutoff2, regs.floor2),
+                  class_map=regs.class_map, top=numeric.table_top(regs.cutoff2))
+    tilt = dict(box_bx=regs.tilt[0] & M32, box_cx=regs.tilt[1] & M32, box_cy=regs.tilt[2] & M32)
+    return fields, tilt
+
+
+def check_sampled(h, expected):
+    assert len(h.run_log) == len(expected), f"{len(h.run_log)} runs, expected {len(expected)}"
+    for k, (run, (fields, tilt)) in enumerate(zip(h.run_log, expected)):
+        sampled = {name: run.set[name] for name in fields}
+        assert sampled == fields, f"run {k}: set {sampled} != {fields}"
+        assert run.tilt == tilt, f"run {k}: off-diagonals {run.tilt} != {tilt}"
+
+
+async def watch_run_sets(h, seen):
+    """Checks every cycle that the set of each busy tag holds what its run
+    sampled, and counts the cycles in which the registers held other values."""
+    dut = h.dut
+    while True:
+        await FallingEdge(dut.clk)
+        busy = 0
+        for tag in (0, 1):
+            runs = [run for run in h.run_log if run.tag == tag]
+            if not runs or not h.tag_busy[tag]:
+                continue
+            busy += 1
+            value = int(getattr(dut, f"run_set{tag}").value)
+            if unpack_run_set(value) != runs[-1].set or unpack_tilt(value) != runs[-1].tilt:
+                h.violations.append(f"run set {tag} changed at cycle {h.cycle} in its run")
+            registers = {name: h.regs[name] for name in ("box_bx", "box_cx", "box_cy")}
+            seen[f"rewritten {tag}"] += registers != runs[-1].tilt
+        seen["both busy"] += busy == 2
+
+
+@cocotb.test()
+async def test_tilt_sampled(dut):
+    """Back-to-back runs of different boxes each sample BOX_BX, BOX_CX and
+    BOX_CY into their own set with the other run registers."""
+    h = await start(dut, seed=23)
+    h.run_length = lambda nlists, npairs: 300
+    seen = Counter()
+    cocotb.start_soon(watch_run_sets(h, seen))
+    reference = model.VmdModel(memory=None)
+    settings = [
+        box_settings((0x3000000, 0x3100000, 0x3200000), (0x1800000, -0x1000000, 0x1880000)),
+        box_settings((M32, M32, M32), (0x7FFFFFFF, -0x80000000, -0x7FFFFFFF), 0x2001, 0x7FFF,
+                     0x153015),
+        box_settings((7, 8, 9), (-1, 1, -0x7FFFFFFF), M32, 0x10),
+        box_settings((0x2345678, 0x2345679, 0x234567A), (-0x11A2B3C, 0x11A2B3C, -0x11A2B3D)),
+        box_settings((1, 2, 3), (0, 0, 0), 0x00A3D70A, M32),
+        box_settings((0x5000001, 0x4000003, 0x3000005), (0x12345678, -0x12345679, 0x5A5A5A5A)),
+    ]
+    ring = setup_ring()
+    runs = [image.run_pairs(LIST + 0x400 * k, 1, 10 + k) for k in range(len(settings))]
+    h.place_ring(ring + runs, size=16)
+    h.set_tail(len(ring))
+    await settle(h)
+
+    # Firmware writes a run's registers once the run before it has started
+    expected = []
+    for k, values in enumerate(settings):
+        write_run_registers(h, reference, values)
+        expected.append(expected_sets(reference, runs[k]))
+        await h.cycles(5)
+        h.set_tail(len(ring) + k + 1)
+        await h.until(lambda: dut_value(dut, "runs_started") == k + 1, what=f"run {k}")
+    await settle(h)
+    check_sampled(h, expected)
+    assert not h.violations, "; ".join(h.violations[:5])
+    assert seen["both busy"] > 100, "runs of different boxes never overlapped"
+    assert [run.tag for run in h.run_log] == [0, 1, 0, 1, 0, 1]
+
+
+@cocotb.test()
+async def test_tilt_kept_in_flight(dut):
+    """Off-diagonals written after a run has started, and again while two
+    runs are in flight, do not change the sets of those runs."""
+    h = await start(dut, seed=24)
+    h.run_length = lambda nlists, npairs: 600
+    seen = Counter()
+    cocotb.start_soon(watch_run_sets(h, seen))
+    reference = model.VmdModel(memory=None)
+    rng = random.Random(24)
+    ring = setup_ring()
+    runs = [image.run_pairs(LIST + 0x400 * k, 2, 30 + k) for k in range(3)]
+    h.place_ring(ring + runs, size=16)
+    h.set_tail(len(ring))
+    await settle(h)
+
+    def random_settings():
+        box = [rng.randrange(1 << 24, 1 << 30) for _ in range(3)]
+        tilt = [rng.randrange(-(1 << 31), 1 << 31) for _ in range(3)]
+        return box_settings(box, tilt, rng.randrange(0x2001, M32), rng.getrandbits(32))
+
+    expected = []
+    for k in range(3):
+        values = random_settings()
+        write_run_registers(h, reference, values)
+        expected.append(expected_sets(reference, runs[k]))
+        await h.cycles(5)
+        h.set_tail(len(ring) + k + 1)
+        await h.until(lambda: dut_value(dut, "runs_started") == k + 1, what=f"run {k}")
+
+        # Rewritten in the first run, then with both runs in flight
+        if k < 2:
+            await h.cycles(20)
+            write_run_registers(h, reference, random_settings())
+            await h.cycles(40)
+            if k == 1:
+                assert all(h.tag_busy), "the two runs are not both in flight"
+            write_run_registers(h, reference, random_settings())
+            await h.cycles(40)
+    await settle(h)
+    check_sampled(h, expected)
+    assert not h.violations, "; ".join(h.violations[:5])
+    assert seen["rewritten 0"] > 50 and seen["rewritten 1"] > 50, \
+        "the registers never differed from a busy set"
+    assert seen["both busy"] > 50

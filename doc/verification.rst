@@ -64,16 +64,47 @@ specification.
    =================  =======================================================================
    ``prim_*``         FIFO, arbiter and RAM wrappers against Python, both RAM mappings
    ``atom_store``     loads and gathers at both sizes, reset in mid-gather
-   ``regs``           reset values, access types, strobes, SLVERR, irq, counters, first cycle
+   ``regs``           reset values, access types, strobes, SLVERR, irq, counters, first cycle,
+                      off-diagonal box registers with every strobe pattern and their outputs
    ``desc_engine``    every decode check and cause, ordering, fence, abort, sweep, rings,
-                      list read errors of runs read ahead, job numbers
+                      list read errors of runs read ahead, job numbers, off-diagonals
+                      sampled per run and held while the registers are rewritten
    ``dma``            all clients under random latency, boundaries, rates, errors, drain
    ``list_streamer``  dealing, straddling headers, long lists, errors, drain, rate
    ``gather_sched``   exclusivity, credits, wait bound, list ends, drain bubbles, rate
-   ``force_pipe``     bit-exact pairs in every class and map, corners, saturation, wraps
+   ``force_pipe``     bit-exact pairs in every class and map, corners, saturation, wraps,
+                      skewed boxes
    ``scatter``        random sums, one atom every cycle, collisions, overflow, store, sweep
    ``reduce``         collections with carries, back to back, clear and reset in mid-run
    =================  =======================================================================
+
+In a skewed box the force pipeline bench takes the pair vector from the
+reference model, and a pair whose result differs from the model's full pair
+evaluation fails the case. Pairs are built from fractions chosen so that the
+condition under test holds, and the model's intermediate terms confirm each
+one before it is issued. The skewed box cases are given in the following table.
+
+.. table:: Skewed box cases of the force pipeline
+
+   ===============================  ==========================================================
+   Case                             Stimulus and check
+   ===============================  ==========================================================
+   ``test_skewed_boxes``            random boxes in all eight sign patterns of the
+                                    off-diagonals, pairs near and across the skewed faces
+   ``test_skewed_listings``         every pair listed as (i, j) and as (j, i), forces exactly
+                                    negated, energy and virial equal
+   ``test_half_box_plane``          u = 2^31 on x, y or both inside the cutoff with odd
+                                    register values, including the design review case
+                                    (``BOX_X`` = 50,331,649, sy = 0.2), in both listings
+   ``test_shift_directions``        pairs inside the cutoff that take the b shift, the a
+                                    shift or both, each in both directions and listings
+   ``test_skew_limits_and_cutoff``  off-diagonals at the skew limits, pairs with r2 equal to
+                                    ``CUTOFF2`` (excluded) and ``CUTOFF2`` - 1 (included)
+   ``test_largest_box``             diagonal registers at 2^32 - 1, off-diagonals at and past
+                                    the limits, sigma near +-1/2, far and saturated r2
+   ``test_two_skewed_boxes``        two run sets with different boxes on interleaved lists,
+                                    noise on the set that no pair reads
+   ===============================  ==========================================================
 
 3.2 Top-level tests
 -------------------

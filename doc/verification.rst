@@ -47,6 +47,40 @@ force and energy cubic and chooses its shift so that no Horner step wraps.
 ``system.py`` builds the synthetic water box and its half neighbor lists.
 The model's own checks are in ``dv/model/tests`` (pytest).
 
+In a skewed box the bit-exact path follows the geometry steps of interface
+section 7.2: six products that keep one bit below the length unit, one shift
+along b and one along a with strict comparisons, and truncation toward zero.
+With the off-diagonal registers at zero it gives exactly the release 1.0
+distances. The float64 path takes the pair vector as the shortest of the 27
+images around the fraction difference in Cartesian space. Under the limits of
+interface section 7.2 that search holds the nearest image of every pair inside the
+cutoff, and the model's checks compare the two paths there on random boxes.
+Each product truncates by less than half a unit of 2^-24 nm and the final
+step by at most another half. A component of the vector may therefore differ
+from the exact image by up to 2 units along x, 1.5 along y and 1 along z.
+
+``system.py`` also builds the water box as a rhombic dodecahedron or a
+truncated octahedron in lower-triangular form, with the same molecules,
+chains, exclusions and 1-4 pairs as the cubic box. The placement clearance and
+the half list use the 27-image search. The diagonals are rounded to even
+values, so that an off-diagonal of exactly half a diagonal stays exact and the
+skew limits hold in integers. Test inputs also keep ``CUTOFF2`` at or below
+floor(floor(L/2)^2 / 2^24) for every diagonal L, because a pair half a
+diagonal apart must stay outside the cutoff after its distance is truncated.
+The smallest box that holds the 0.8 nm cutoff in both shapes has 820 atoms.
+The register values of the skewed boxes are given in the following table.
+
+.. table:: Skewed water boxes
+
+   ============  =====  ==========  ==========  ==========  ==========  ===========  ==========
+   Shape         Atoms  BOX_X       BOX_Y       BOX_Z       BOX_BX      BOX_CX       BOX_CY
+   ============  =====  ==========  ==========  ==========  ==========  ===========  ==========
+   dodecahedron  820    37,974,860  37,974,860  26,852,280  0           18,987,430   18,987,430
+   octahedron    820    36,914,626  34,803,444  30,140,666  12,304,875  -12,304,875  17,401,722
+   dodecahedron  4,096  64,914,972  64,914,972  45,901,818  0           32,457,486   32,457,486
+   octahedron    4,096  63,102,588  59,493,692  51,523,048  21,034,196  -21,034,196  29,746,846
+   ============  =====  ==========  ==========  ==========  ==========  ===========  ==========
+
 3. Test plan
 ============
 

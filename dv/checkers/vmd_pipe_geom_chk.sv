@@ -56,6 +56,10 @@ module vmd_pipe_geom_chk (
   // Pair vector, distances, signs and r2
   logic [GEOM_W-1:0] geom_model;
   logic [  R2_W-1:0] r2_model;
+  logic              shift_b_down;
+  logic              shift_b_up;
+  logic              shift_a_down;
+  logic              shift_a_up;
   always_comb begin
     logic   [POS_W-1:0] u      [3];
     longint             ax;
@@ -99,6 +103,10 @@ module vmd_pipe_geom_chk (
     if (x1 > ax) x2 = x1 - 2 * ax;
     else if (x1 < -ax) x2 = x1 + 2 * ax;
     else x2 = x1;
+    shift_b_down = y0 > by;
+    shift_b_up   = y0 < -by;
+    shift_a_down = x1 > ax;
+    shift_a_up   = x1 < -ax;
 
     vec[0] = x2;
     vec[1] = y1;
@@ -184,5 +192,20 @@ module vmd_pipe_geom_chk (
   a_index :
   assert property (ready && valid_q[GEOM_LAT-1] && index_expect[INDEX_W-1] |->
                    {seg, frac} == index_expect[SEG_IDX_W+HORNER_T_W-1:0]);
+
+  // Shifts in each direction, and both axes at once
+  logic inputs_known;
+  assign inputs_known = !$isunknown({pos_i, pos_j, box, tilt});
+
+  c_shift_b_down :
+  cover property (inputs_known && shift_b_down);
+  c_shift_b_up :
+  cover property (inputs_known && shift_b_up);
+  c_shift_a_down :
+  cover property (inputs_known && shift_a_down);
+  c_shift_a_up :
+  cover property (inputs_known && shift_a_up);
+  c_shift_both :
+  cover property (inputs_known && (shift_b_down || shift_b_up) && (shift_a_down || shift_a_up));
 
 endmodule

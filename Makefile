@@ -279,10 +279,11 @@ $(addprefix synth-run-,$(SYNTH_UNIT_NAMES)): synth-run-%:
 # Every unit is synthesized alone with the block's constraints and laid out
 # from pnr/config.mk with the small build's parameters. The scatter unit keeps
 # half of its banks, which bounds the layout run and leaves every bank path
-# in place.
+# in place. A unit named <build>-<module> takes that build's file list and
+# parameters instead (large-vmd_gather_sched).
 PNR_DIR       := $(BUILD_DIR)/pnr
 PNR_UNITS     := vmd_force_pipe vmd_list_streamer vmd_scatter vmd_dma vmd_atom_store \
-                 vmd_desc_engine vmd_gather_sched vmd_regs vmd_reduce
+                 vmd_desc_engine vmd_gather_sched large-vmd_gather_sched vmd_regs vmd_reduce
 PNR_JOBS      ?= 2
 
 # The force pipeline's proof took 58 minutes on a loaded machine
@@ -291,9 +292,11 @@ EQUIV_BUDGET  ?= 5400
 PNR_PARAMS_vmd_scatter := NUM_PIPES=4 NUM_BANKS=4
 PNR_SIZE_vmd_scatter   := 4 banks
 
-pnr_params = $(or $(PNR_PARAMS_$(1)),$(call unit_params,small-$(1)))
-pnr_size   = $(or $(PNR_SIZE_$(1)),small build)
-pnr_routed = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+pnr_module = $(lastword $(subst -, ,$(1)))
+pnr_build  = $(if $(findstring -,$(1)),$(call unit_build,$(1)),small)
+pnr_params = $(or $(PNR_PARAMS_$(1)),$(call unit_params,$(call pnr_build,$(1))-$(call pnr_module,$(1))))
+pnr_size   = $(or $(PNR_SIZE_$(1)),$(call pnr_build,$(1)) build)
+pnr_routed = $(PNR_DIR)/$(1)/results/asap7/$(call pnr_module,$(1))/base/6_final.v
 
 .PHONY: pnr equiv $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
 
@@ -304,16 +307,17 @@ pnr:
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) equiv || status=1; \
 	exit $$status
 
-# The layout sets VMD_RESET_TIMED because the placer buffers the reset net.
-# The run time covers synthesis and layout.
+# The layout sets VMD_LAYOUT, which times the reset once the placer has
+# buffered its net and adds the clock tree to the port delays. The run time
+# covers synthesis and layout.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*
 	echo "$(call pnr_size,$*)" > $(PNR_DIR)/$*/size.txt
 	start=$$(date +%s); \
 	status=0; \
-	( $(call synth_run,$*,$(LIST_small),$(call pnr_params,$*),$(PNR_DIR)/$*/synth,,1) && \
-	  VMD_RESET_TIMED=1 $(call layout_run,$*,$(PNR_DIR)/$*/synth/netlist.v,$(SYNTH_SDC),$(PNR_DIR)/$*) ) \
+	( $(call synth_run,$(call pnr_module,$*),$(LIST_$(call pnr_build,$*)),$(call pnr_params,$*),$(PNR_DIR)/$*/synth,,1) && \
+	  VMD_LAYOUT=1 $(call layout_run,$(call pnr_module,$*),$(PNR_DIR)/$*/synth/netlist.v,$(SYNTH_SDC),$(PNR_DIR)/$*) ) \
 	  || status=1; \
 	echo "seconds $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$*/runtime.txt; \
 	exit $$status
@@ -323,7 +327,7 @@ equiv: $(addprefix equiv-,$(PNR_UNITS))
 $(addprefix equiv-,$(PNR_UNITS)): equiv-%:
 	start=$$(date +%s); \
 	status=0; \
-	( $(call equiv_run,$*,$(PNR_DIR)/$*/synth,$(call pnr_routed,$*),$(PNR_DIR)/$*/equiv) ) || status=1; \
+	( $(call equiv_run,$(call pnr_module,$*),$(PNR_DIR)/$*/synth,$(call pnr_routed,$*),$(PNR_DIR)/$*/equiv) ) || status=1; \
 	echo "equivalence $* $$([ $$status = 0 ] && echo proved || echo failed) in $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 

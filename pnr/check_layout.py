@@ -96,8 +96,9 @@ def run_minutes(path):
 # One unit
 # ----------------------------------------------------------------------------
 def check_unit(folder, unit):
-    reports = folder / "reports" / PLATFORM / unit / "base"
-    logs = folder / "logs" / PLATFORM / unit / "base"
+    design = unit.split("-")[-1]
+    reports = folder / "reports" / PLATFORM / design / "base"
+    logs = folder / "logs" / PLATFORM / design / "base"
     row = {"unit": unit}
     problems = []
 

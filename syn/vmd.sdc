@@ -10,6 +10,9 @@
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# The layout flow sets VMD_LAYOUT, synthesis does not
+set layout [expr {[info exists ::env(VMD_LAYOUT)] && $::env(VMD_LAYOUT) == 1}]
+
 # ----------------------------------------------------------------------------
 # Data ports
 # ----------------------------------------------------------------------------
@@ -28,11 +31,40 @@ set input_delay_min  35
 # wire is counted to cover it.
 set output_delay_min -30
 
+# The register beyond a port sits on the same clock tree as the registers of
+# the unit, so its clock arrives about as late as theirs. The unit layouts
+# measured 75 to 290 ps of tree at the slow corner and about 40% less at the
+# fast one, more than one latency value can cover. In layout the port delays
+# therefore count from the clock pin of one flop of the unit (the first by
+# name), which carries the routed tree at each corner. Timed from the ideal
+# edge instead, every input that reached a register missed hold by the whole
+# latency and was padded with hold buffers.
+#
+# Synthesis reads these lines before it has any flop, and times the ports on
+# a virtual clock, which its layout estimate places on the registers' tree.
+# It gets no latency, because one in the constraints would replace that
+# estimate of the tree with the given value.
+if {$layout} {
+  set flop_clocks {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    set name [get_full_name $pin]
+    if {[string match */CLK $name]} {
+      lappend flop_clocks $name
+    }
+  }
+  set port_clock     clk
+  set port_reference [list -reference_pin [get_pins [lindex [lsort -dictionary $flop_clocks] 0]]]
+} else {
+  create_clock -name clk_ports -period $clock_period
+  set port_clock     clk_ports
+  set port_reference {}
+}
+
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay  -clock clk -max $input_delay_max  $data_inputs
-set_input_delay  -clock clk -min $input_delay_min  $data_inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set_input_delay  -clock $port_clock {*}$port_reference -max $input_delay_max  $data_inputs
+set_input_delay  -clock $port_clock {*}$port_reference -min $input_delay_min  $data_inputs
+set_output_delay -clock $port_clock {*}$port_reference -max $output_delay_max [all_outputs]
+set_output_delay -clock $port_clock {*}$port_reference -min $output_delay_min [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Fan-out
@@ -47,12 +79,12 @@ set_max_fanout 16 [current_design]
 # ----------------------------------------------------------------------------
 # rst_n comes from the reset synchronizer of the chip, a register of the same
 # clock, and is budgeted like a data input.
-set_input_delay -clock clk -max $input_delay_max [get_ports rst_n]
-set_input_delay -clock clk -min $input_delay_min [get_ports rst_n]
+set_input_delay -clock $port_clock {*}$port_reference -max $input_delay_max [get_ports rst_n]
+set_input_delay -clock $port_clock {*}$port_reference -min $input_delay_min [get_ports rst_n]
 
 # The reset drives every control register through one net that has no buffers
-# until placement, so its paths are not timed before then. The layout flow
-# sets VMD_RESET_TIMED to 1 once the placer has buffered the net.
-if {![info exists ::env(VMD_RESET_TIMED)] || $::env(VMD_RESET_TIMED) != 1} {
+# until placement, so its paths are not timed in synthesis. The placer buffers
+# the net before any timing repair of the layout.
+if {!$layout} {
   set_false_path -from [get_ports rst_n]
 }

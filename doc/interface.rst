@@ -177,9 +177,9 @@ The following table lists the registers.
    0x084   ``CNT_BUSY``             RO      0                                             cycles with ``STATUS.BUSY`` set
    0x088   ``CNT_RUN``              RO      0                                             cycles with a RUN_PAIRS active (section 8.4)
    0x08C   ``CNT_ISSUE``            RO      0                                             pairs issued to the pipelines
-   0x090   ``CNT_STALL_BANK`` RO    0       pipeline-cycles lost to bank conflicts
-   0x094   ``CNT_STALL_EMPTY`` RO   0       pipeline-cycles with no entry to issue
-   0x098   ``CNT_STALL_CREDIT`` RO  0       pipeline-cycles waiting for a scatter credit
+   0x090   ``CNT_STALL_BANK``       RO      0                                             pipeline-cycles lost to bank conflicts
+   0x094   ``CNT_STALL_EMPTY``      RO      0                                             pipeline-cycles with no entry to issue
+   0x098   ``CNT_STALL_CREDIT``     RO      0                                             pipeline-cycles waiting for a scatter credit
    0x09C   ``CNT_GAP_MAX``          RO      0                                             longest gap between issued pairs of back-to-back runs
    0x0A0   ``ENERGY_LO``            RO      0                                             potential energy total, bits 31:0
    0x0A4   ``ENERGY_HI``            RO      0                                             potential energy total, bits 63:32
@@ -525,21 +525,26 @@ the box length ``L_k`` of axis k, and the shifts never act. A sign only
 matters when its distance is nonzero, so the results are those of an
 orthorhombic box with the same box lengths.
 
-Listing a pair as (j, i) instead of (i, j) negates every term of step 2, and
-with it the pair vector, except on an axis with ``m_k = 2^31``. There both
-listings give the same exact half-box term, and the shifts of step 3 map the two
-vectors onto exact negatives of each other. In either case the (j, i) listing
-gives exactly the negated force and the same energy and virial, because only
-magnitudes enter the products and the sign is applied last.
+Listing a pair as (j, i) instead of (i, j) negates every term of step 2,
+except on an axis with ``m_k = 2^31``, where both listings give the same exact
+half-box term. The two vectors before the shifts then differ from exact
+negatives by whole box vectors, which the shifts remove. Within the limits
+below, the (j, i) listing therefore gives exactly the negated vector for every
+pair inside the cutoff, and so exactly the negated force and the same energy
+and virial, because only magnitudes enter the products and the sign is applied
+last. A vector that ends exactly on the boundary ``|x2| = ax``, ``|y1| = by``
+or ``|z0| = cz`` can come out the same in both listings, and the limits place
+such a pair outside the cutoff.
 
 The result is the minimum image when firmware keeps the box within these
-limits: ``|bx| <= ax / 2``, ``|cx| <= ax / 2``, ``|cy| <= by / 2``, and a
-cutoff below half of the shortest of ax, by and cz. One shift per axis then
-always reaches the region ``|x| <= ax / 2``, ``|y| <= by / 2`` and
+limits: ``2 |bx| <= ax``, ``2 |cx| <= ax``, ``2 |cy| <= by``, and
+``CUTOFF2 <= floor(floor(L / 2)^2 / 2^24)`` for each L of ax, by and cz, which
+keeps the cutoff at or below half of the shortest diagonal after rounding. One
+shift per axis then always reaches the region ``|x| <= ax / 2``, ``|y| <= by / 2`` and
 ``|z| <= cz / 2``, which holds the nearest image of every pair inside the
 cutoff. The block does not check the limits. Outside them it computes the same
-arithmetic, which stays deterministic and antisymmetric, but the vector need
-not be that of the nearest image.
+arithmetic, which stays deterministic and antisymmetric away from the half-box
+planes, but the vector need not be that of the nearest image.
 
 7.3 Segment index
 -----------------

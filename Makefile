@@ -135,15 +135,18 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # ----------------------------------------------------------------------------
 # Full 4,096-atom steps on both builds, outside the per-landing tests
 # ----------------------------------------------------------------------------
-# The orthorhombic box and the two skewed boxes, every case named *full_box*
-FULL_TESTS := top_step top_step_large top_triclinic top_triclinic_large
-FULL_JOBS  ?= 4
+# The orthorhombic box and the two skewed boxes, every case named *full_box*.
+# A module runs two full steps, which takes longer than the per-module limit
+# of the per-landing tests.
+FULL_TESTS   := top_step top_step_large top_triclinic top_triclinic_large
+FULL_JOBS    ?= 4
+FULL_TIMEOUT ?= 3600
 
 .PHONY: test-full
 test-full: $(VENV_STAMP)
 	rm -rf $(addprefix $(TEST_DIR)/,$(FULL_TESTS))
 	VMD_FULL_BOX=1 $(MAKE) --no-print-directory -k -j$(FULL_JOBS) $(addprefix run-,$(FULL_TESTS)) \
-	  COCOTB_TEST_FILTER=full_box || true
+	  COCOTB_TEST_FILTER=full_box TEST_TIMEOUT=$(FULL_TIMEOUT) || true
 	$(PYTHON) dv/tests/results.py --dir $(TEST_DIR) --filtered $(FULL_TESTS)
 
 # ----------------------------------------------------------------------------

@@ -33,7 +33,7 @@ set output_delay_min -30
 
 # The register beyond a port sits on the same clock tree as the registers of
 # the unit, so its clock arrives about as late as theirs. The unit layouts
-# measured 75 to 290 ps of tree at the slow corner and about 40% less at the
+# measured 90 to 500 ps of tree at the slow corner and about 40% less at the
 # fast one, more than one latency value can cover. In layout the port delays
 # therefore count from the clock pin of one flop of the unit (the first by
 # name), which carries the routed tree at each corner. Timed from the ideal

@@ -138,7 +138,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # The orthorhombic box and the two skewed boxes, every case named *full_box*.
 # A module runs two full steps, which takes longer than the per-module limit
 # of the per-landing tests.
-FULL_TESTS   := top_step top_step_large top_triclinic top_triclinic_large
+FULL_TESTS   := top_step top_step_large top_triclinic_step top_triclinic_large
 FULL_JOBS    ?= 4
 FULL_TIMEOUT ?= 3600
 

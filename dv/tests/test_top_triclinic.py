@@ -3,7 +3,6 @@
 # =============================================================================
 
 import itertools
-import os
 from dataclasses import dataclass
 
 import cocotb
@@ -14,13 +13,6 @@ from cocotbext.axi.constants import AxiResp
 import vmd_env
 from vmd_model import image, model, numeric, scenario, tables
 from vmd_model import system as water
-
-# The full 4,096-atom boxes run only on request:
-#   make test-one T=top_triclinic VMD_FULL_BOX=1 COCOTB_TEST_FILTER=full_box
-FULL_BOX = os.environ.get("VMD_FULL_BOX") == "1"
-CI_ATOMS = scenario.SKEWED_REDUCED_ATOMS
-FULL_SEED = 1
-CI_SEED = 11
 
 NM         = 1 << 24
 MASK32     = (1 << 32) - 1
@@ -455,37 +447,6 @@ async def tilt_registers(dut):
         assert await env.reg(name) == 0, "%s not zero after reset" % name
     await check_box_registers(env)
     await env.finish()
-
-
-# -----------------------------------------------------------------------------
-# Water steps
-# -----------------------------------------------------------------------------
-@cocotb.test()
-async def triclinic_step_dodecahedron(dut):
-    """The step test on a reduced rhombic dodecahedron of water."""
-    env = await vmd_env.make_env(dut, backpressure=0)
-    await vmd_env.water_step(env, CI_ATOMS, CI_SEED, "reduced dodecahedron step", shape="dodecahedron")
-
-
-@cocotb.test()
-async def triclinic_step_octahedron(dut):
-    """The step test on a reduced truncated octahedron of water."""
-    env = await vmd_env.make_env(dut, backpressure=0)
-    await vmd_env.water_step(env, CI_ATOMS, CI_SEED, "reduced octahedron step", shape="octahedron")
-
-
-@cocotb.test(skip=not FULL_BOX)
-async def triclinic_full_box_dodecahedron(dut):
-    """The step test on the 4,096-atom rhombic dodecahedron."""
-    env = await vmd_env.make_env(dut, backpressure=0)
-    await vmd_env.water_step(env, 4096, FULL_SEED, "full dodecahedron step", shape="dodecahedron")
-
-
-@cocotb.test(skip=not FULL_BOX)
-async def triclinic_full_box_octahedron(dut):
-    """The step test on the 4,096-atom truncated octahedron."""
-    env = await vmd_env.make_env(dut, backpressure=0)
-    await vmd_env.water_step(env, 4096, FULL_SEED, "full octahedron step", shape="octahedron")
 
 
 # -----------------------------------------------------------------------------

@@ -36,6 +36,7 @@ TEST_top_store             := vmd_top           small
 TEST_top_step              := vmd_top           small
 TEST_top_step_large        := vmd_top           large
 TEST_top_triclinic         := vmd_top           small
+TEST_top_triclinic_step    := vmd_top           small
 TEST_top_triclinic_large   := vmd_top           large
 TEST_top_order             := vmd_top           small
 TEST_top_overlap           := vmd_top           small

@@ -160,8 +160,8 @@ table.
    ``top_store``            loads then STORE_FORCES clear=1 and FENCE irq=1, irq masking
    ``top_step``             full step on a water box: bit-exact, zero sum, float64 accuracy, utilization
    ``top_step_large``       the step on the large build
-   ``top_triclinic``        the step on a rhombic dodecahedron and on a truncated octahedron of water,
-                            pairs that take the b shift, the a shift or both in each direction, pairs
+   ``top_triclinic_step``   the step on a rhombic dodecahedron and on a truncated octahedron of water
+   ``top_triclinic``        pairs that take the b shift, the a shift or both in each direction, pairs
                             on the half-box plane with odd register values, the skew at its limits in
                             four sign patterns and every box register at its maximum, pairs at the
                             cutoff and one below it across skewed faces, the box changed between
@@ -197,7 +197,7 @@ most 64 cycles over their runs, and each of their runs must give other forces
 under the box of the run before, so that a run that took a stale box fails.
 
 The full 4,096-atom steps run as the cases named ``full_box`` of ``top_step``,
-``top_step_large``, ``top_triclinic`` and ``top_triclinic_large`` through
+``top_step_large``, ``top_triclinic_step`` and ``top_triclinic_large`` through
 ``make test-full``, which sets ``VMD_FULL_BOX=1``. They cover the orthorhombic
 box and both skewed shapes on each build. ``make test`` skips these cases and
 runs reduced boxes of 768 atoms (orthorhombic) and 820 atoms (skewed), so that
@@ -298,22 +298,23 @@ invariants, the last as ``a_open_total``.
 
 The tasks, their engines and their results are given in the following table.
 Every proof is complete, none is bounded. The times are the process times
-that SymbiYosys reports.
+that SymbiYosys reports, from a run on the RTL with ``PIPE_LAT`` at 44, in
+which the gather scheduler's quiet count follows the deeper pipeline.
 
 .. table:: Proof tasks
 
    ===========================  ==========  ==================  ===================================  ========
    Task                         Property    Engine              Result                               Time (s)
    ===========================  ==========  ==================  ===================================  ========
-   vmd_gather_sched grant_p2    1           abc pdr             proved                               45
-   vmd_gather_sched grant_p4    1           abc pdr             proved                               180
-   vmd_gather_sched credit_p2   2           smtbmc, Yices       proved, k-induction at depth 10      33
-   vmd_gather_sched credit_p4   2           smtbmc, Yices       proved, k-induction at depth 10      95
-   vmd_gather_sched bound_p2    4           smtbmc, Yices       proved, k-induction at depth 10      66
-   vmd_gather_sched bound_p4    4           smtbmc, Yices       proved, k-induction at depth 10      264
-   vmd_gather_sched cover_p2    all         smtbmc, Yices       all covers reached within 16 cycles  18
-   vmd_gather_sched cover_p4    all         smtbmc, Yices       all covers reached within 16 cycles  58
-   vmd_accum_bank prove         3           smtbmc, Yices       proved, k-induction at depth 6       79
+   vmd_gather_sched grant_p2    1           abc pdr             proved                               46
+   vmd_gather_sched grant_p4    1           abc pdr             proved                               201
+   vmd_gather_sched credit_p2   2           smtbmc, Yices       proved, k-induction at depth 10      36
+   vmd_gather_sched credit_p4   2           smtbmc, Yices       proved, k-induction at depth 10      101
+   vmd_gather_sched bound_p2    4           smtbmc, Yices       proved, k-induction at depth 10      71
+   vmd_gather_sched bound_p4    4           smtbmc, Yices       proved, k-induction at depth 10      271
+   vmd_gather_sched cover_p2    all         smtbmc, Yices       all covers reached within 16 cycles  20
+   vmd_gather_sched cover_p4    all         smtbmc, Yices       all covers reached within 16 cycles  62
+   vmd_accum_bank prove         3           smtbmc, Yices       proved, k-induction at depth 6       83
    vmd_accum_bank cover         3           smtbmc, Yices       all covers reached within 12 cycles  2
    ===========================  ==========  ==================  ===================================  ========
 
@@ -376,15 +377,18 @@ are deliberate test bugs. Each is applied to a copy of ``rtl/`` only and run
 against the test named in its row by ``make mutants``. A build error or a
 wall-clock time-out counts as no kill, and the testbench's cycle watchdog
 counts as one. The table was committed before any run. A row leaves it only if
-it does not build or its line is gone, and later draws only add rows. The
-following table lists the rows.
+it does not build or its line is gone, and later draws only add rows. Rows
+M31 to M34 were drawn for triclinic boxes, two in control and two in datapath
+units, from the lines added or changed since release 1.0 only
+(``mutants.py draw --since``). Rows whose text moved to another line are
+moved with it by ``mutants.py follow``. The following table lists the rows.
 
 .. csv-table:: Mutant table (deliberate test bugs)
    :file: ../dv/mutants/mutants.tsv
    :delim: tab
    :header-rows: 1
 
-The run kills 26 rows with failed test cases. Rows M07, M24, M28 and M30
+The run kills 30 rows with failed test cases. Rows M07, M24, M28 and M30
 survive their tests and are proved equivalent with eqy, by the jobs in
 ``dv/mutants/equiv``, because the team's equivalence checker compares a
 netlist with its RTL and refused two RTL copies. No row is waived.
@@ -439,8 +443,8 @@ excluded groups are given in the following table.
    ============================================  =========================================================
    Points                                        Reason
    ============================================  =========================================================
-   constant functions of ``vmd_pipe_virial``     they set localparams only, so they run at elaboration and
-   and ``vmd_ram_macros.vh``                     never in simulation
+   constant functions of ``vmd_pipe_virial``,    they set localparams only, so they run at elaboration and
+   ``vmd_pipe_geom`` and ``vmd_ram_macros.vh``   never in simulation
    cover property ``c_all_banks`` of the atom    each pipeline takes at most one bank read per cycle, and
    store checker                                 both builds have fewer pipelines than banks
    ============================================  =========================================================

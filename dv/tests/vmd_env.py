@@ -392,6 +392,16 @@ class VmdEnv:
             await RisingEdge(dut.clk)
             await ReadOnly()
             self.check_outputs_quiet()
+        # The register port's random pauses would hold back the first access,
+        # so they rest until its cycle has passed.
+        register_channels = [self.axil.write_if.aw_channel, self.axil.write_if.w_channel,
+                             self.axil.read_if.ar_channel]
+        paused = [(channel, channel._pause_generator) for channel in register_channels]
+        if first_access is not None:
+            for channel, _ in paused:
+                channel.clear_pause_generator()
+                channel.pause = False
+
         await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         self.model.reset()
@@ -406,6 +416,9 @@ class VmdEnv:
             "aw": int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value),
             "w": int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value),
         }
+        if first_access is not None:
+            for channel, generator in paused:
+                channel.set_pause_generator(generator)
         return task, handshake
 
     def check_outputs_quiet(self):

@@ -11,20 +11,12 @@ the issue rate of the pipelines.
 """
 
 import argparse
-import pathlib
-import re
 import sys
 from collections import deque
 
 import numpy as np
 
-
-def read_defs():
-    path = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "vmd_defs.vh"
-    defs = {}
-    for name, value in re.findall(r"localparam\s+(\w+)\s*=\s*(\d+)\s*;", path.read_text()):
-        defs[name] = int(value)
-    return defs
+from vmd_model.defs import read_defs
 
 
 # ----------------------------------------------------------------------------

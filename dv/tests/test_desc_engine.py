@@ -2,9 +2,7 @@
 # test_desc_engine.py : descriptor engine against modelled neighbours
 # =============================================================================
 
-import pathlib
 import random
-import re
 from collections import Counter, deque
 from dataclasses import dataclass, field
 
@@ -12,16 +10,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from vmd_model.defs import read_defs
 from vmd_model import image, model, numeric
 from vmd_model.model import VmdModel
-
-
-def read_defs():
-    path = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "vmd_defs.vh"
-    defs = {}
-    for name, value in re.findall(r"localparam\s+(\w+)\s*=\s*(\d+)\s*;", path.read_text()):
-        defs[name] = int(value)
-    return defs
 
 
 # Must match the parameters of tb_desc_engine

@@ -2,24 +2,15 @@
 # test_force_pipe.py : force pipeline against a pair arithmetic reference
 # =============================================================================
 
-import pathlib
 import random
-import re
 from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from vmd_model.defs import read_defs
 from vmd_model import numeric
-
-
-def read_defs():
-    path = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "vmd_defs.vh"
-    defs = {}
-    for name, value in re.findall(r"localparam\s+(\w+)\s*=\s*(\d+)\s*;", path.read_text()):
-        defs[name] = int(value)
-    return defs
 
 
 # -----------------------------------------------------------------------------

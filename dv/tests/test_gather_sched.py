@@ -2,22 +2,14 @@
 # test_gather_sched.py : gather scheduler against a scoreboard from the spec
 # =============================================================================
 
-import pathlib
 import random
-import re
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-
-def read_defs():
-    path = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "vmd_defs.vh"
-    defs = {}
-    for name, value in re.findall(r"localparam\s+(\w+)\s*=\s*(\d+)\s*;", path.read_text()):
-        defs[name] = int(value)
-    return defs
+from vmd_model.defs import read_defs
 
 
 D = read_defs()

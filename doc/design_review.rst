@@ -74,13 +74,13 @@ cases are given in the following table.
    =====  ==============================================================  ========  =================================================================  ==========================================================================
    Case   Failing case                                                    Severity  Fix                                                                Covered by
    =====  ==============================================================  ========  =================================================================  ==========================================================================
-   DR-T1  box registers written while a run waits to start are sampled   medium    none in hardware; firmware writes run registers only while no      top_triclinic box_changed_between_runs and box_rewritten_in_flight;
-          half old and half new, which can break the skew limits                   handed-over RUN_PAIRS waits to start (Interface Specification,     desc_engine test_tilt_kept_in_flight
-                                                                                   sections 8.2 and 8.3)
+   DR-T1  box registers written while a run waits to start are            medium    none in hardware; firmware writes run registers only while no      top_triclinic box_changed_between_runs and box_rewritten_in_flight;
+          sampled half old and half new, which can break the skew limits            handed-over RUN_PAIRS waits to start (Interface Specification,     desc_engine test_tilt_kept_in_flight
+                                                                                    sections 8.2 and 8.3)
    DR-T2  a (j, i) listing on the plane sigma = -1/2 differs by one LSB   low       products keep one bit below the unit, shifts by 2L against L,      force_pipe test_half_box_plane; top_triclinic half_box_plane; model
-          with odd register values                                                 truncation toward zero at the end                                  test_design_review_half_plane_case
-   DR-T3  box registers at their maximum overflow a 32-bit x0 and give   low       widths stated (35 bits signed in half units), adds past 32 bits    force_pipe test_largest_box; model test_maximum_registers_do_not_wrap;
-          the wrong image                                                          split by a 32-bit slice and carry select or carry-save form        ``make synth`` and the force pipeline layout
-   DR-T4  two pipeline depths in the plan                                low       one latency parameter, ``PIPE_LAT`` (44), from which every depth   top_abort, top_errors and top_step at the new depth; force pipeline
-                                                                                   constant is derived                                                checker latency assertions
+          with odd register values                                                  truncation toward zero at the end                                  test_design_review_half_plane_case
+   DR-T3  box registers at their maximum overflow a 32-bit x0 and give    low       widths stated (35 bits signed in half units), adds past 32 bits    force_pipe test_largest_box; model test_maximum_registers_do_not_wrap;
+          the wrong image                                                           split by a 32-bit slice and carry select or carry-save form        ``make synth`` and the force pipeline layout
+   DR-T4  two pipeline depths in the plan                                 low       one latency parameter, ``PIPE_LAT`` (44), from which every depth   top_abort, top_errors and top_step at the new depth; the force
+                                                                                    constant is derived                                                pipeline checker's contributions ``PIPE_LAT`` cycles after issue
    =====  ==============================================================  ========  =================================================================  ==========================================================================

@@ -24,10 +24,6 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          the pops of the same cycle                      does not change any result
    K7    one-entry lists issue at about 8 cycles per     no target covers it, and water-box lists are about 100 entries
          list                                            long
-   K13   unit inputs are padded with hold buffers        unit ports are timed against the ideal clock while the registers
-                                                         behind them see about 190 ps of clock tree, so the layout adds
-                                                         about 16,000 hold buffers in the force pipeline. Timing the ports
-                                                         against a virtual clock with that latency would avoid them
    K14   the small build meets the clock by 5 to 6 ps    the force pipeline's Horner and coefficient product stages hold
          by the synthesis estimate                       one 16x16 partial product each, the limit the plan allows. The
                                                          unit layout of the force pipeline has 364 ps of setup slack at

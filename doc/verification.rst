@@ -504,46 +504,90 @@ top-level models, and took 24 minutes on 8 cores shared with other jobs.
 
 The small build synthesizes to about 745,000 cells (``make gates``) and the
 large build to about 2.95 million (``make synth``), so the block is laid out
-unit by unit. ``make pnr`` synthesizes each
-unit alone from ``rtl/vmd_small.f`` with the block's constraints and lays it
-out with the stock OpenROAD-flow-scripts flow from the one configuration in
-``pnr/``, on ASAP7 at the slow (WC) and fast (BC) corners with a 2.5 ns clock.
-Every unit keeps the small build's parameters except the scatter unit, which
-keeps 4 of its 8 banks (48 of its 96 register-file macros) to bound the run.
+unit by unit. ``make pnr`` synthesizes each unit alone with the block's
+constraints and lays it out with the stock OpenROAD-flow-scripts flow from the
+one configuration in ``pnr/``, on ASAP7 at the slow (WC) and fast (BC) corners
+with a 2.5 ns clock. Every unit keeps the small build's parameters except the
+scatter unit, which keeps 4 of its 8 banks (48 of its 96 register-file
+macros) to bound the run. The gather scheduler is laid out a second time from
+``rtl/vmd_large.f`` with the large build's 16 pipelines and 32 banks
+(``large-vmd_gather_sched``), because its one-cycle allocation grows with both.
 The descriptor engine and the register block are separate modules and are
-laid out separately. The units run two at a time.
+laid out separately.
 
 A layout passes when the router leaves no DRC violation, the wiring check
 finds no open or dangling wire and neither corner has negative setup or hold
 slack. ``pnr/check_layout.py`` reads these from the flow's reports and fails
 on any miss, on a missing report and on a line it cannot parse.
 
-The ports of a unit are timed against the ideal clock edge, while the
-registers behind them see the latency of the clock tree (about 190 ps), so
-every input that reaches a register or macro directly misses hold by about
-that latency. The layout pads these inputs with hold buffers, and
-``pnr/hold.tcl`` lifts the flow's cap on their number. At the top level these
-paths run between registers of one tree and need no padding. The buffers are
-counted in the cells of the following table.
+The ports of a unit face registers of a neighbouring unit or of the
+interconnect, which hang on the same clock tree as the unit's own registers.
+In layout the port delays of the constraints therefore count from the clock
+pin of one flop of the unit (the first by name), whose arrival carries the
+latency of the routed tree at each corner. Depending on the unit, the routed
+tree reaches its latest flop 90 to 500 ps after the clock edge at the slow
+corner and about 40% sooner at the fast one, so no single latency value would
+fit every unit and both corners. Synthesis times the ports on a virtual clock
+without latency, which its layout estimate places on the tree of the
+registers (Tools, section 5). The minimum and maximum delays of every port are
+unchanged.
 
-The results of ``make pnr`` are given in the following table. Slacks are in
+Release 1.0 timed the ports against the ideal clock edge, so every input that
+reached a register missed hold by the whole latency and was padded with hold
+buffers. The hold buffers in each routed netlist under both sets of
+constraints, on the same RTL and with the same flow except where noted, are
+given in the following table. The force pipeline was not laid out again with
+the release 1.0 constraints, whose layout of the release 1.0 RTL held about
+16,000. The large gather scheduler's release 1.0 figure comes from the RTL
+before its drain wait followed the new ``PIPE_LAT``, which differs in that
+constant only.
+
+.. table:: Hold buffers in the routed netlists
+
+   ======================  ====================  ====================
+   Unit                    Ideal port timing     Port timing from a
+                           (release 1.0)         unit flop
+   ======================  ====================  ====================
+   vmd_force_pipe          not run               2,938
+   vmd_list_streamer       7,790                 292
+   vmd_scatter             14,371                473
+   vmd_dma                 18,874                42
+   vmd_atom_store          9,643                 41
+   vmd_desc_engine         3,902                 18
+   vmd_gather_sched        546                   0
+   large-vmd_gather_sched  21,967                201
+   vmd_regs                312                   0
+   vmd_reduce              680                   0
+   ======================  ====================  ====================
+
+The buffers that remain pad paths inside the units. Of the 2,355 padded nets,
+2,220 are reached from flops and macros alone. In the force pipeline 775 of
+these follow a kernel table macro, whose clock pin the tree reaches earlier
+than the flops that take its data. The other 135 have an input in their
+fan-in, 125 of them in the force pipeline, where the tree reaches the
+capturing flop later than the reference flop and the 35 ps of minimum input
+delay does not cover that skew and the hold time. ``pnr/hold.tcl`` repeats
+the flow's hold repair without its cap on the number of buffers.
+
+The results of the layouts are given in the following table. Slacks are in
 picoseconds and times in minutes, synthesis included.
 
 .. table:: Unit layouts
 
-   =================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
-   Unit               Size         Cells    Macros  WC setup  WC hold  BC setup  BC hold  DRC    Minutes  Result
-   =================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
-   vmd_force_pipe     small build  168,158  10      363.6     43.9     1014.0    16.0     0      28.1     pass
-   vmd_list_streamer  small build  143,632  0       484.4     51.7     1073.7    22.1     0      20.8     pass
-   vmd_scatter        4 banks      73,792   48      712.7     63.3     1167.4    17.9     0      4.2      pass
-   vmd_dma            small build  58,450   16      325.6     50.9     1062.8    28.4     0      2.7      pass
-   vmd_atom_store     small build  22,379   16      1192.6    100.8    1623.0    19.7     0      5.6      pass
-   vmd_desc_engine    small build  21,357   0       349.1     36.6     1194.5    21.3     0      2.5      pass
-   vmd_gather_sched   small build  14,677   0       579.4     27.0     1200.7    22.5     0      2.5      pass
-   vmd_regs           small build  4,858    0       1223.8    19.7     1373.3    17.6     0      1.2      pass
-   vmd_reduce         small build  7,055    0       711.1     23.3     1615.5    15.0     0      1.2      pass
-   =================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
+   ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
+   Unit                    Size         Cells    Macros  WC setup  WC hold  BC setup  BC hold  DRC    Minutes  Result
+   ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
+   vmd_force_pipe          small build  157,967  10      375.1     23.8     1284.2    15.8     0      15.3     pass
+   vmd_list_streamer       small build  135,069  0       554.0     21.5     1265.4    14.2     0      11.1     pass
+   vmd_scatter             4 banks      60,083   48      620.8     31.6     1196.3    18.7     0      6.7      pass
+   vmd_dma                 small build  39,340   16      473.7     24.9     1249.9    19.0     0      6.9      pass
+   vmd_atom_store          small build  12,673   16      1422.9    21.6     1686.2    22.0     0      3.5      pass
+   vmd_desc_engine         small build  19,913   0       263.3     14.7     1149.5    16.5     0      2.3      pass
+   vmd_gather_sched        small build  14,218   0       595.0     56.9     1181.3    20.8     0      2.6      pass
+   large-vmd_gather_sched  large build  107,431  0       282.3     50.9     1072.4    16.8     0      11.2     pass
+   vmd_regs                small build  5,128    0       1237.4    40.9     1375.5    16.6     0      2.1      pass
+   vmd_reduce              small build  6,375    0       688.4     48.1     1609.2    22.3     0      2.4      pass
+   ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
 
 The M4 obstruction of the ``fakeregfile`` macros leaves a strip open between
 their pins and the ends of their M4 power rails. Where a macro's pins fall on
@@ -551,12 +595,18 @@ an M5 track, the router drops vias onto them whose M4 landing runs into that
 strip, which gave 1,292 violations in the DMA and 4,570 in the scatter unit.
 ``pnr/macro_pins.tcl`` therefore moves each such macro after placement so that
 its pins lie midway between M5 tracks, and blocks M5 over the open strip. The
-DMA and scatter rows come from runs with that step, and the wiring check finds
-no fault in any unit. Every row was run on the final RTL of
-its unit. The force pipeline, list streamer and atom store rows come from an
-earlier full run of ``make pnr``, after which their RTL did not change, and
-the other rows from runs of their own ``pnr-<unit>`` targets. The run times
-depend on the load of the shared machine.
+wiring check finds no fault in any unit.
+
+Every row comes from the unit's own ``pnr-<unit>`` target, run two at a time
+with two cores each (``PNR_CORES=2``) on a shared eight-core machine, so the
+times depend on its load. The force pipeline row was run on the RTL with the
+skewed-box geometry (``PIPE_LAT`` of 44), the descriptor engine and register
+block rows on the RTL with the off-diagonal box registers, and both gather
+scheduler rows on the RTL whose drain wait follows that ``PIPE_LAT``. The list
+streamer, scatter, DMA, atom store and reduction unit did not change for
+triclinic boxes and were rerun with the new port timing. ``make pnr`` was not
+run in one piece. The ideal-timing column of the hold buffer table comes from
+the same targets run with the release 1.0 constraints.
 
 7.2 Equivalence
 ---------------
@@ -564,27 +614,32 @@ depend on the load of the shared machine.
 ``make pnr`` then proves every routed netlist equal to the RTL of its unit,
 with the macros compared at their pins (``make equiv`` runs this step alone).
 Only a proof passes, and a run that ends without an answer fails. The results
-are given in the following table.
+for the layouts of section 7.1 are given in the following table.
 
 .. table:: Equivalence of the routed netlists
 
-   =================  ======  ========
-   Unit               Result  Time (s)
-   =================  ======  ========
-   vmd_force_pipe     proved  3,452
-   vmd_list_streamer  proved  145
-   vmd_scatter        proved  16
-   vmd_dma            proved  14
-   vmd_atom_store     proved  5
-   vmd_desc_engine    proved  11
-   vmd_gather_sched   proved  14
-   vmd_regs           proved  4
-   vmd_reduce         proved  4
-   =================  ======  ========
+   ======================  ======  ========
+   Unit                    Result  Time (s)
+   ======================  ======  ========
+   vmd_force_pipe          failed  5,395
+   vmd_list_streamer       proved  84
+   vmd_scatter             proved  31
+   vmd_dma                 proved  20
+   vmd_atom_store          proved  7
+   vmd_desc_engine         proved  11
+   vmd_gather_sched        proved  19
+   large-vmd_gather_sched  proved  103
+   vmd_regs                proved  4
+   vmd_reduce              proved  9
+   ======================  ======  ========
 
-The force pipeline's proof is the longest, because the layout resized its
-multipliers and swapped their pins. It took 58 minutes on a loaded machine,
-so ``EQUIV_BUDGET`` allows 90.
+The force pipeline's proof ended without an answer when ``EQUIV_BUDGET`` (90
+minutes) ran out, with 3,224 compare points undecided. The points that the
+checker names lie in the partial-product registers of the force and energy
+multipliers of the kernel lanes and in the triangle index register of the
+type table. The release 1.0 layout of the force pipeline was proved in 58
+minutes. The routed force pipeline of this release is therefore not proved
+equal to its RTL, and ``make pnr`` fails on it.
 
 7.3 Gate-level simulation
 -------------------------

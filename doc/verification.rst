@@ -536,11 +536,9 @@ Release 1.0 timed the ports against the ideal clock edge, so every input that
 reached a register missed hold by the whole latency and was padded with hold
 buffers. The hold buffers in each routed netlist under both sets of
 constraints, on the same RTL and with the same flow except where noted, are
-given in the following table. The force pipeline was not laid out again with
-the release 1.0 constraints, whose layout of the release 1.0 RTL held about
-16,000. The large gather scheduler's release 1.0 figure comes from the RTL
-before its drain wait followed the new ``PIPE_LAT``, which differs in that
-constant only.
+given in the following table. The large gather scheduler's release 1.0
+figure comes from the RTL before its drain wait followed the new
+``PIPE_LAT``, which differs in that constant only.
 
 .. table:: Hold buffers in the routed netlists
 
@@ -548,7 +546,7 @@ constant only.
    Unit                    Ideal port timing     Port timing from a
                            (release 1.0)         unit flop
    ======================  ====================  ====================
-   vmd_force_pipe          not run               2,938
+   vmd_force_pipe          21,609                2,938
    vmd_list_streamer       7,790                 292
    vmd_scatter             14,371                473
    vmd_dma                 18,874                42
@@ -637,7 +635,9 @@ The force pipeline's proof ended without an answer when ``EQUIV_BUDGET`` (90
 minutes) ran out, with 3,224 compare points undecided. The points that the
 checker names lie in the partial-product registers of the force and energy
 multipliers of the kernel lanes and in the triangle index register of the
-type table. The release 1.0 layout of the force pipeline was proved in 58
+type table. A proof of the synthesized netlist of the same run, given 40
+minutes and two threads, also ended without an answer (8,424 points
+undecided). The release 1.0 layout of the force pipeline was proved in 58
 minutes. The routed force pipeline of this release is therefore not proved
 equal to its RTL, and ``make pnr`` fails on it.
 

@@ -637,9 +637,11 @@ checker names lie in the partial-product registers of the force and energy
 multipliers of the kernel lanes and in the triangle index register of the
 type table. A proof of the synthesized netlist of the same run, given 40
 minutes and two threads, also ended without an answer (8,424 points
-undecided). The release 1.0 layout of the force pipeline was proved in 58
-minutes. The routed force pipeline of this release is therefore not proved
-equal to its RTL, and ``make pnr`` fails on it.
+undecided). A second attempt on the same routed netlist, with 64 minutes and
+five threads on a less loaded machine, also ended without an answer (3,405
+points undecided, in the same registers). The release 1.0 layout of the force
+pipeline was proved in 58 minutes. The routed force pipeline of this release
+is therefore not proved equal to its RTL, and ``make pnr`` fails on it.
 
 7.3 Gate-level simulation
 -------------------------

@@ -17,19 +17,41 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    ====  ==============================================  ================================================================
    Item  Issue                                           Reason or state
    ====  ==============================================  ================================================================
-   K4    the full 4,096-atom step is not part of ``make  it takes several minutes on the simulator, so CI runs a 768-atom
-         test``                                          box and ``make test-full`` runs the full one (Verification,
-                                                         section 3.2)
+   K4    the full 4,096-atom steps are not part of       they take about half an hour on the simulator, so CI runs reduced
+         ``make test``                                   boxes of 768 and 820 atoms and ``make test-full`` runs the full
+                                                         ones in all three box shapes (Verification, section 3.2)
    K6    the streamer deals on counts that leave out     keeps the header decode off the comparison path, and dealing
          the pops of the same cycle                      does not change any result
    K7    one-entry lists issue at about 8 cycles per     no target covers it, and water-box lists are about 100 entries
          list                                            long
-   K14   the small build meets the clock by 5 to 6 ps    the force pipeline's Horner and coefficient product stages hold
-         by the synthesis estimate                       one 16x16 partial product each, the limit the plan allows. The
-                                                         unit layout of the force pipeline has 364 ps of setup slack at
-                                                         the slow corner
-   K15   coverage is one figure over both builds         the large build runs in ``top_step_large`` and three unit tests
-                                                         only, and no separate figure is computed for it
+   K14   the builds meet the clock by 4 ps (small)       the small build's latest path is a Horner or coefficient product
+         and 0 ps (large) by the synthesis estimate      stage of the force pipeline, the large build's the signed term
+                                                         stage of the triclinic geometry, each with one 16x16 partial
+                                                         product or one 32-bit add, the limit the plan allows. The unit
+                                                         layout of the force pipeline has 375 ps of setup slack at the
+                                                         slow corner
+   K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
+                                                         and three unit tests only, and no separate figure is computed for
+                                                         it
    K16   continuous integration may pass half an hour    the coverage models compile for about 60 CPU minutes, so a
          on a two-core machine                           two-core machine needs over 30 minutes for coverage alone
+   K17   the reference model keeps the fraction sign     the Interface Specification clears the sign of a zero component
+         of a component whose distance is zero           and the RTL follows it. No force, energy or virial depends on it,
+                                                         so no test can see the difference
+   K18   the skewed water boxes never need a shift       in both standard shapes the planes of the lattice lie 0.816 d
+                                                         apart, above twice the largest cutoff, so every shift is tested
+                                                         by the directed pairs of ``force_pipe`` and ``top_triclinic`` only
+   K19   no checker asserts the box values of a run      the run-set checker covers the table top and floor only. The
+         register set                                    sampled box and off-diagonal values are checked by the
+                                                         descriptor engine's unit tests
+   K20   halo forces, on-chip neighbor lists, charge     later work of the requirements, built one feature at a time after
+         spreading and per-group accumulators are not    triclinic boxes
+         built
+   K21   the routed force pipeline is not proved equal   both attempts ended without an answer when their budgets ran out:
+         to its RTL                                      90 minutes on a loaded machine (3,224 compare points undecided, in
+                                                         the kernel lanes' multiplier registers and the type table index)
+                                                         and 64 minutes with five threads on a quieter machine (3,405
+                                                         undecided, Verification, section 7.2). The layout resized the
+                                                         multipliers and swapped their pins, which release 1.0's proof
+                                                         already needed 58 minutes for
    ====  ==============================================  ================================================================

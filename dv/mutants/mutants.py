@@ -216,13 +216,14 @@ def follow(args):
             continue
         places = [k + 1 for k, text in enumerate(lines) if text == row["old"]]
         # A text that stands several times keeps its rank among them at the base revision
-        before = subprocess.run(
-            ["git", "show", f"{args.base}:{row['file']}"], cwd=ROOT, capture_output=True, text=True, check=True
-        ).stdout.splitlines()
-        if len(places) > 1 and number <= len(before) and before[number - 1].strip() == row["old"]:
-            rank = sum(1 for text in before[: number - 1] if text.strip() == row["old"])
-            same = sum(1 for text in before if text.strip() == row["old"])
-            places = [places[rank]] if same == len(places) else places
+        if len(places) > 1:
+            before = subprocess.run(
+                ["git", "show", f"{args.base}:{row['file']}"], cwd=ROOT, capture_output=True, text=True, check=True
+            ).stdout.splitlines()
+            if number <= len(before) and before[number - 1].strip() == row["old"]:
+                rank = sum(1 for text in before[: number - 1] if text.strip() == row["old"])
+                same = sum(1 for text in before if text.strip() == row["old"])
+                places = [places[rank]] if same == len(places) else places
         if len(places) == 1:
             print(f"{row['id']} {row['file']} line {number} -> {places[0]}")
             row["line"] = str(places[0])

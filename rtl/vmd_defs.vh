@@ -63,6 +63,9 @@ localparam DESC_COUNT_W    = 32;
 localparam DESC_ADDR_LSB   = 64;
 localparam DESC_NPAIRS_LSB = 128;
 localparam DESC_NPAIRS_W   = 32;
+localparam DESC_FIRST_LSB  = 128;
+localparam DESC_FIRST_W    = 32;
+localparam DESC_INDEX_LSB  = 192;
 
 localparam OP_LOAD_ATOMS   = 8'h01;
 localparam OP_LOAD_TABLE   = 8'h02;
@@ -70,6 +73,8 @@ localparam OP_LOAD_TYPES   = 8'h03;
 localparam OP_RUN_PAIRS    = 8'h04;
 localparam OP_STORE_FORCES = 8'h05;
 localparam OP_FENCE        = 8'h06;
+localparam OP_EXPORT_FORCES = 8'h07;
+localparam OP_IMPORT_FORCES = 8'h08;
 
 // ----------------------------------------------------------------------------
 // Error causes
@@ -225,6 +230,20 @@ localparam PIPE_LAT        = 44;
 // ----------------------------------------------------------------------------
 localparam RECORD_W        = 256;
 localparam TRAILER_W       = 512;
+
+// ----------------------------------------------------------------------------
+// Halo import: index words and force records
+// ----------------------------------------------------------------------------
+localparam IMPORT_COUNT_W  = 17;
+localparam IMPORT_COUNT_MAX = 65536;
+localparam IDX_WORD_W      = 16;
+localparam IDX_FLAGS_LSB   = 14;
+localparam IDX_WORDS_PER_BEAT = 32;
+localparam FRECS_PER_BEAT  = 2;
+localparam FREC_FX_LSB     = 0;
+localparam FREC_FY_LSB     = 64;
+localparam FREC_FZ_LSB     = 128;
+localparam FREC_FLAGS_LSB  = 192;
 
 // ----------------------------------------------------------------------------
 // Register offsets

@@ -145,6 +145,8 @@
 #define VMD_OP_RUN_PAIRS          0x04u
 #define VMD_OP_STORE_FORCES       0x05u
 #define VMD_OP_FENCE              0x06u
+#define VMD_OP_EXPORT_FORCES      0x07u
+#define VMD_OP_IMPORT_FORCES      0x08u
 
 /* Word 0: opcode, flags and argument */
 #define VMD_DESC_OPCODE_SHIFT     0u
@@ -157,16 +159,22 @@
 #define VMD_DESC_ARG_MASK         0x007F0000u
 #define VMD_DESC_WORD0_RESERVED   0xFF80F000u
 
-/* Word 1: count. Words 2 and 3: address, low then high. Word 4: npairs. */
+/* Word 1: count. Words 2 and 3: address, low then high. Word 4: npairs of
+ * RUN_PAIRS or first of EXPORT_FORCES. Words 6 and 7: index list address of
+ * IMPORT_FORCES, low then high. */
 #define VMD_DESC_COUNT_WORD       1u
 #define VMD_DESC_ADDR_LO_WORD     2u
 #define VMD_DESC_ADDR_HI_WORD     3u
 #define VMD_DESC_NPAIRS_WORD      4u
+#define VMD_DESC_FIRST_WORD       4u
+#define VMD_DESC_INDEX_LO_WORD    6u
+#define VMD_DESC_INDEX_HI_WORD    7u
 #define VMD_DESC_ADDR_ALIGN       64u
 
 /* Limits */
 #define VMD_TABLE_SLOTS           8u
 #define VMD_TYPES_MAX             64u
+#define VMD_IMPORT_COUNT_MAX      65536u
 
 /* ----------------------------------------------------------------------------
  * Neighbor list words
@@ -183,5 +191,19 @@
  * ---------------------------------------------------------------------------- */
 #define VMD_FORCE_RECORD_BYTES    32u
 #define VMD_TRAILER_BYTES         64u
+
+/* Force record: three 64-bit words, then the overflow bits of word 3 */
+#define VMD_RECORD_FX_WORD64      0u
+#define VMD_RECORD_FY_WORD64      1u
+#define VMD_RECORD_FZ_WORD64      2u
+#define VMD_RECORD_FLAGS_WORD64   3u
+#define VMD_RECORD_FLAGS_MASK     0x7u
+
+/* ----------------------------------------------------------------------------
+ * Import index words: 16 bits, atom index in bits 13:0, bits 15:14 zero
+ * ---------------------------------------------------------------------------- */
+#define VMD_INDEX_WORD_BYTES      2u
+#define VMD_INDEX_ATOM_MASK       0x3FFFu
+#define VMD_INDEX_RESERVED_MASK   0xC000u
 
 #endif /* VMD_REGS_H */

@@ -18,6 +18,15 @@ Ewald real-space forces on its force pipelines and adds them into integer
 accumulators. STORE_FORCES writes the accumulated forces, the potential energy
 and the virial back to memory.
 
+A system can also be divided into regions, one per block. Each block holds its
+own atoms and, after them in its atom store, copies of the nearby atoms of
+neighboring regions (the halo). EXPORT_FORCES writes the forces accumulated on
+a range of atoms, such as one neighbor's halo, and IMPORT_FORCES adds force
+records that other blocks wrote into the accumulators of the atoms that a list
+of indices names. Because every sum is an integer sum, a system divided in this
+way gives forces, energy and virial bit-identical to the same system on one
+block.
+
 Every sum in the block is an integer sum. The stored forces, energy and virial
 are therefore identical for every order in which pairs are listed, dealt to
 pipelines or delayed by memory, and the forces on all atoms sum to exactly zero
@@ -289,17 +298,25 @@ opcode does not use are reserved and must be zero.
    =======  ========  ==========================================================
    7:0      opcode    table 5.3
    8        irq       FENCE: raise the fence interrupt on completion
-   9        clear     STORE_FORCES: clear accumulators, energy and virial
+   9        clear     STORE_FORCES: clear accumulators, energy and virial;
+                      EXPORT_FORCES: clear the exported accumulators
    10       energy    RUN_PAIRS: accumulate potential energy
    11       virial    RUN_PAIRS: accumulate the virial
    15:12    reserved
    22:16    arg       LOAD_TABLE: kernel slot 0 to 7; LOAD_TYPES: ntypes 1 to 64
    31:23    reserved
-   63:32    count     LOAD_ATOMS: atoms 1 to capacity; RUN_PAIRS: i-lists
-   127:64   address   base address, 64-byte aligned
+   63:32    count     LOAD_ATOMS: atoms 1 to capacity; RUN_PAIRS: i-lists;
+                      EXPORT_FORCES: records from 1; IMPORT_FORCES: records 1
+                      to 65,536
+   127:64   address   base address, 64-byte aligned (force records for
+                      EXPORT_FORCES and IMPORT_FORCES)
    159:128  npairs    RUN_PAIRS: j entries in the list
-   255:160  reserved
+   159:128  first     EXPORT_FORCES: first atom exported
+   191:160  reserved
+   255:192  index     IMPORT_FORCES: address of the index list, 64-byte aligned
    =======  ========  ==========================================================
+
+Bits 255:192 are reserved for every opcode other than IMPORT_FORCES.
 
 5.3 Opcodes
 -----------
@@ -308,16 +325,20 @@ The opcodes are given in the following table.
 
 .. table:: Opcodes
 
-   ====  ============  =======================================================
-   Code  Name          Effect
-   ====  ============  =======================================================
-   0x01  LOAD_ATOMS    loads ``count`` atom records from ``address``
-   0x02  LOAD_TABLE    loads kernel slot ``arg`` from ``address``
-   0x03  LOAD_TYPES    loads the type table for ``arg`` types from ``address``
-   0x04  RUN_PAIRS     streams ``count`` i-lists with ``npairs`` j entries
-   0x05  STORE_FORCES  writes forces, energy and virial to ``address``
-   0x06  FENCE         waits for everything before it, counts, interrupts
-   ====  ============  =======================================================
+   ====  =============  =======================================================
+   Code  Name           Effect
+   ====  =============  =======================================================
+   0x01  LOAD_ATOMS     loads ``count`` atom records from ``address``
+   0x02  LOAD_TABLE     loads kernel slot ``arg`` from ``address``
+   0x03  LOAD_TYPES     loads the type table for ``arg`` types from ``address``
+   0x04  RUN_PAIRS      streams ``count`` i-lists with ``npairs`` j entries
+   0x05  STORE_FORCES   writes forces, energy and virial to ``address``
+   0x06  FENCE          waits for everything before it, counts, interrupts
+   0x07  EXPORT_FORCES  writes the force records of atoms ``first`` to
+                        ``first + count - 1`` to ``address``
+   0x08  IMPORT_FORCES  adds ``count`` force records from ``address`` into the
+                        atoms named by the index list at ``index``
+   ====  =============  =======================================================
 
 Every other opcode is a bad descriptor. A RUN_PAIRS may have zero lists and
 zero pairs.
@@ -328,13 +349,25 @@ zero pairs.
 A descriptor is checked when it is decoded. The following conditions stop the
 ring with the cause given in section 9: an unknown opcode, a reserved bit set
 (including flag bits that the opcode does not use), an address with any of bits
-5:0 set, a count, slot or ntypes out of range, and a RUN_PAIRS or STORE_FORCES
-whose inputs are not loaded. RUN_PAIRS needs the atoms, the type table and
-every kernel slot selected by an enabled lane of the class map it samples.
-STORE_FORCES needs the atoms. A RUN_PAIRS whose list of ``2 x count + npairs``
-words exceeds 2^29 - 32 words is out of range. When a descriptor has several
-faults, the lowest cause code of table 9.1 is reported. A RUN_PAIRS stopped at
-decode does not count in ``RUNS_STARTED``.
+5:0 set, a count, slot or ntypes out of range, and a RUN_PAIRS, STORE_FORCES,
+EXPORT_FORCES or IMPORT_FORCES whose inputs are not loaded. RUN_PAIRS needs the
+atoms, the type table and every kernel slot selected by an enabled lane of the
+class map it samples. STORE_FORCES, EXPORT_FORCES and IMPORT_FORCES need the
+atoms. A RUN_PAIRS whose list of ``2 x count + npairs`` words exceeds
+2^29 - 32 words is out of range. An EXPORT_FORCES with a ``count`` of zero and
+an IMPORT_FORCES with a ``count`` of zero or above 65,536 are out of range, and
+the ``index`` address of an IMPORT_FORCES is checked for alignment like
+``address``. When a descriptor has several faults, the lowest cause code of
+table 9.1 is reported. A RUN_PAIRS stopped at decode does not count in
+``RUNS_STARTED``.
+
+The range of an EXPORT_FORCES depends on ``ATOM_COUNT``, which an earlier
+LOAD_ATOMS can change, so it is checked when the descriptor is taken, after
+every earlier descriptor has finished. The range is out when
+``first >= ATOM_COUNT`` or ``count > ATOM_COUNT - first``. The sum
+``first + count`` is never formed, so a range that wraps past 2^32 (for example
+``first = 2^32 - 16`` with ``count = 32``) is out of range too. A descriptor
+stopped by a check reads, writes and clears nothing.
 
 6. Memory formats
 =================
@@ -464,6 +497,51 @@ With ``clear`` set, each accumulator is set to zero, with its overflow bits,
 as it is read out, and the energy and virial totals are set to zero after the
 trailer has been taken. Only the accumulators of atoms below ``ATOM_COUNT`` are
 read and cleared.
+
+EXPORT_FORCES writes the record of atom ``first + k`` at ``address + 32k`` for
+k from 0 to ``count - 1``, in the same format and two records to a beat, with no
+trailer. When ``count`` is odd, the upper half of the last beat is written with
+its strobes low. With ``clear`` set, each exported accumulator is set to zero,
+with its overflow bits, as it is read out. EXPORT_FORCES never reads, writes or
+clears the energy and virial totals.
+
+6.6 Import records and index list
+---------------------------------
+
+IMPORT_FORCES reads ``count`` force records in the format of table 6.5, record
+k at ``address + 32k``, and ``count`` index words, word k at ``index + 2k``.
+Both are read as whole 64-byte beats. The upper record of the last record beat
+when ``count`` is odd, and the index words past ``count`` in the last index
+beat, are read and ignored. The following table gives the index word.
+
+.. table:: Index word
+
+   =====  ========================================
+   Bits   Field
+   =====  ========================================
+   13:0   atom index, below ``ATOM_COUNT``
+   15:14  zero
+   =====  ========================================
+
+Record k is added into the accumulator of the atom that word k names. The low
+48 bits of each 64-bit component are added modulo 2^48, and bits 63:48 are
+ignored. The record's overflow bits 194:192 are ORed into the atom's overflow
+bits, and an addition that wraps sets the component's overflow bit, as for a
+pair (section 7.6). Bits 255:195 of an import record are ignored. An atom may
+appear several times in one index list, and every occurrence is added.
+
+The records are added in list order. The import stops at the first position p
+that fails one of the following checks, in this order of rank:
+
+1. AXI_READ, when the beat holding index word p or the beat holding record p
+   returned SLVERR or DECERR.
+2. LIST_FORMAT, when bits 15:14 of index word p are not zero.
+3. INDEX, when the atom index of word p is at or past ``ATOM_COUNT``.
+
+The cause reported is the first of these that applies at p. Every record before
+p has been added and none at or after p, whatever the read latencies, so the
+cause and the accumulators after an error are deterministic. A record is never
+added under an index word that came back with an error response.
 
 7. Arithmetic
 =============
@@ -647,12 +725,15 @@ read ahead while earlier runs are in flight, so back-to-back runs leave at most
 predecessor is not a RUN_PAIRS, waits until every earlier descriptor has
 finished its effect on the atom store, the tables and the accumulators.
 STORE_FORCES waits until every earlier pair has been added to its accumulator.
-FENCE also waits until every write has its response. It then adds the number of
+EXPORT_FORCES and IMPORT_FORCES follow the same rule. A RUN_PAIRS after either
+of them waits until it has completed, so no pair is in flight while an import
+adds. FENCE also waits until every write has its response. It then adds the number of
 descriptors completed since the previous FENCE, itself included, to
 ``COMPLETED`` and sets ``IRQ_STATUS`` bit 0 when its irq flag is set. A
 descriptor is completed when its effect ends: a run when its last pair issues,
-a load when its last write is done and a store when its last write response
-has arrived. A descriptor cut short by an error or an abort does not count, and
+a load when its last write is done, a store or an export when its last write
+response has arrived and an import when its last record has been added to its
+accumulator. A descriptor cut short by an error or an abort does not count, and
 an abort leaves ``COMPLETED`` as it is. The number of descriptors completed
 since the previous FENCE is kept through an error stop and an abort, so the
 first FENCE of the next ring also adds the descriptors that completed before
@@ -681,6 +762,14 @@ resource.
    LOAD_TABLE or LOAD_TYPES while runs are in flight  waits for the runs, so runs see the old table
    ``IRQ_STATUS`` cleared as the engine sets the bit  the bit stays set
    a counter cleared as it counts                     the counter reads zero after the clear
+   IMPORT_FORCES and RUN_PAIRS add to the same atom   order free, the sum is the same in any order
+   one atom several times in one index list           every record is added, order free
+   EXPORT_FORCES with clear, then IMPORT_FORCES       the import adds to the cleared accumulators
+   EXPORT_FORCES after RUN_PAIRS or IMPORT_FORCES     sees every earlier pair and record
+   RUN_PAIRS after IMPORT_FORCES                      waits until the last record is added
+   two EXPORT_FORCES with overlapping ranges          in ring order; a clear by the first is seen
+   abort during EXPORT_FORCES or IMPORT_FORCES        drained, then every accumulator is cleared
+   error during IMPORT_FORCES                         records before the failing position added
    =================================================  =============================================
 
 8.3 Run registers
@@ -724,9 +813,10 @@ following table gives the cause codes.
    2     RESERVED     a reserved bit is set
    3     MISALIGNED   an address has any of bits 5:0 set
    4     RANGE        count, slot or ntypes out of range
-   5     NOT_LOADED   an input of RUN_PAIRS or STORE_FORCES is not loaded
-   6     INDEX        an i or j index at or past ``ATOM_COUNT``
-   7     LIST_FORMAT  a bad header word or a j entry of class 3
+   5     NOT_LOADED   an input of the descriptor is not loaded
+   6     INDEX        an i, j or import index at or past ``ATOM_COUNT``
+   7     LIST_FORMAT  a bad header word, a j entry of class 3 or an import
+                      index word with bits 15:14 set
    8     LIST_COUNT   list and pair counts do not add up
    9     AXI_READ     SLVERR or DECERR on a read
    10    AXI_WRITE    SLVERR or DECERR on a write
@@ -736,8 +826,8 @@ On an error the block stops taking descriptors and discards list entries that
 have not issued. Pairs already issued keep their contributions to both atoms,
 and every open i-list is closed, so its force sum reaches its accumulator. When
 everything in flight has drained, the block sets ``ERR_CAUSE``, ``ERR_ADDR`` (the
-address of the descriptor that failed, or of the RUN_PAIRS or STORE_FORCES
-whose transfer failed), ``STATUS.STOPPED`` and ``IRQ_STATUS`` bit 1.
+address of the descriptor that failed, or of the RUN_PAIRS, STORE_FORCES,
+EXPORT_FORCES or IMPORT_FORCES whose transfer failed), ``STATUS.STOPPED`` and ``IRQ_STATUS`` bit 1.
 ``RING_HEAD`` then indexes the failing descriptor. Every descriptor before the
 failing one completes, so when two errors occur, the one of the earlier
 descriptor is reported. An AXI error on a list read names the RUN_PAIRS whose
@@ -747,7 +837,9 @@ before the error response arrived, because lists are read ahead. A run that
 started counts in ``RUNS_STARTED`` and its pairs issued before the stop keep
 their contributions, but neither run counts as completed. A failed descriptor read may report an earlier
 descriptor of the same read. A table or atom load cut short is
-marked not loaded. The ring stays stopped until an abort.
+marked not loaded. An IMPORT_FORCES that fails keeps the records added before
+its failing position (section 6.6), and an EXPORT_FORCES cut short by a write
+error may have cleared accumulators that it read before the error. The ring stays stopped until an abort.
 
 9.2 Abort
 ---------

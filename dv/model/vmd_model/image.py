@@ -14,12 +14,14 @@ from . import numeric
 DESC_BYTES  = 32
 BEAT_BYTES  = 64
 
-OP_LOAD_ATOMS   = 0x01
-OP_LOAD_TABLE   = 0x02
-OP_LOAD_TYPES   = 0x03
-OP_RUN_PAIRS    = 0x04
-OP_STORE_FORCES = 0x05
-OP_FENCE        = 0x06
+OP_LOAD_ATOMS    = 0x01
+OP_LOAD_TABLE    = 0x02
+OP_LOAD_TYPES    = 0x03
+OP_RUN_PAIRS     = 0x04
+OP_STORE_FORCES  = 0x05
+OP_FENCE         = 0x06
+OP_EXPORT_FORCES = 0x07
+OP_IMPORT_FORCES = 0x08
 
 OPCODE_NAMES = {
     OP_LOAD_ATOMS: "LOAD_ATOMS",
@@ -28,6 +30,8 @@ OPCODE_NAMES = {
     OP_RUN_PAIRS: "RUN_PAIRS",
     OP_STORE_FORCES: "STORE_FORCES",
     OP_FENCE: "FENCE",
+    OP_EXPORT_FORCES: "EXPORT_FORCES",
+    OP_IMPORT_FORCES: "IMPORT_FORCES",
 }
 
 IRQ_BIT     = 8
@@ -39,12 +43,16 @@ ARG_BITS    = 7
 COUNT_LSB   = 32
 ADDRESS_LSB = 64
 NPAIRS_LSB  = 128
+FIRST_LSB   = 128
+INDEX_LSB   = 192
 
 FIELD_OPCODE  = 0xFF
 FIELD_ARG     = ((1 << ARG_BITS) - 1) << ARG_LSB
 FIELD_COUNT   = ((1 << 32) - 1) << COUNT_LSB
 FIELD_ADDRESS = ((1 << 64) - 1) << ADDRESS_LSB
 FIELD_NPAIRS  = ((1 << 32) - 1) << NPAIRS_LSB
+FIELD_FIRST   = ((1 << 32) - 1) << FIRST_LSB
+FIELD_INDEX   = ((1 << 64) - 1) << INDEX_LSB
 
 # Bits each opcode uses; every other bit is reserved
 USED_BITS = {
@@ -55,8 +63,11 @@ USED_BITS = {
     | FIELD_NPAIRS,
     OP_STORE_FORCES: FIELD_OPCODE | (1 << CLEAR_BIT) | FIELD_ADDRESS,
     OP_FENCE: FIELD_OPCODE | (1 << IRQ_BIT),
+    OP_EXPORT_FORCES: FIELD_OPCODE | (1 << CLEAR_BIT) | FIELD_COUNT | FIELD_ADDRESS | FIELD_FIRST,
+    OP_IMPORT_FORCES: FIELD_OPCODE | FIELD_COUNT | FIELD_ADDRESS | FIELD_INDEX,
 }
-HAS_ADDRESS = (OP_LOAD_ATOMS, OP_LOAD_TABLE, OP_LOAD_TYPES, OP_RUN_PAIRS, OP_STORE_FORCES)
+HAS_ADDRESS = (OP_LOAD_ATOMS, OP_LOAD_TABLE, OP_LOAD_TYPES, OP_RUN_PAIRS, OP_STORE_FORCES, OP_EXPORT_FORCES,
+               OP_IMPORT_FORCES)
 
 
 @dataclass(frozen=True)
@@ -102,6 +113,14 @@ class Descriptor:
     def npairs(self):
         return (self.word >> NPAIRS_LSB) & 0xFFFFFFFF
 
+    @property
+    def first(self):
+        return (self.word >> FIRST_LSB) & 0xFFFFFFFF
+
+    @property
+    def index(self):
+        return (self.word >> INDEX_LSB) & ((1 << 64) - 1)
+
     def to_bytes(self):
         return self.word.to_bytes(DESC_BYTES, "little")
 
@@ -111,12 +130,17 @@ class Descriptor:
 
     def __str__(self):
         name = OPCODE_NAMES.get(self.opcode, "0x%02x" % self.opcode)
+        if self.opcode == OP_EXPORT_FORCES:
+            return "%s first=%d count=%d address=0x%x clear=%d" % (name, self.first, self.count, self.address,
+                                                                   self.clear)
+        if self.opcode == OP_IMPORT_FORCES:
+            return "%s count=%d address=0x%x index=0x%x" % (name, self.count, self.address, self.index)
         return "%s arg=%d count=%d address=0x%x npairs=%d flags=0x%x" % (
             name, self.arg, self.count, self.address, self.npairs, (self.word >> 8) & 0xF)
 
 
 def descriptor(opcode, irq=False, clear=False, energy=False, virial=False, arg=0, count=0, address=0,
-               npairs=0, extra=0):
+               npairs=0, first=0, index=0, extra=0):
     """Descriptor from fields; extra is ORed in raw, for reserved-bit cases."""
     word = opcode & FIELD_OPCODE
     word |= int(bool(irq)) << IRQ_BIT
@@ -127,6 +151,8 @@ def descriptor(opcode, irq=False, clear=False, energy=False, virial=False, arg=0
     word |= (count & 0xFFFFFFFF) << COUNT_LSB
     word |= (address & ((1 << 64) - 1)) << ADDRESS_LSB
     word |= (npairs & 0xFFFFFFFF) << NPAIRS_LSB
+    word |= (first & 0xFFFFFFFF) << FIRST_LSB
+    word |= (index & ((1 << 64) - 1)) << INDEX_LSB
     return Descriptor(word | extra)
 
 
@@ -152,6 +178,14 @@ def store_forces(address, clear=True):
 
 def fence(irq=True):
     return descriptor(OP_FENCE, irq=irq)
+
+
+def export_forces(address, first, count, clear=False):
+    return descriptor(OP_EXPORT_FORCES, clear=clear, count=count, address=address, first=first)
+
+
+def import_forces(address, index, count):
+    return descriptor(OP_IMPORT_FORCES, count=count, address=address, index=index)
 
 
 # -----------------------------------------------------------------------------
@@ -333,6 +367,49 @@ def parse_records(data, count):
 def trailer_bytes(energy, virial):
     words = [energy] + list(virial) + [0]
     return b"".join((w & ((1 << 64) - 1)).to_bytes(8, "little") for w in words)
+
+
+def pad_beats(data):
+    return bytes(data) + bytes(-len(data) % BEAT_BYTES)
+
+
+def force_records_image(values):
+    """Records of (fx, fy, fz, flags); components modulo 2^64, flags in bits 194:192."""
+    out = bytearray()
+    for fx, fy, fz, flags in values:
+        word = 0
+        for axis, component in enumerate((fx, fy, fz)):
+            word |= (int(component) & ((1 << 64) - 1)) << (64 * axis)
+        word |= (int(flags) & 0x7) << 192
+        out += word.to_bytes(RECORD_BYTES, "little")
+    return pad_beats(out)
+
+
+def parse_record_values(data, count):
+    """(fx, fy, fz, flags) of raw records: unsigned 64-bit components and bits 194:192."""
+    values = []
+    for k in range(count):
+        word = int.from_bytes(data[k * RECORD_BYTES:(k + 1) * RECORD_BYTES], "little")
+        values.append(tuple((word >> (64 * axis)) & ((1 << 64) - 1) for axis in range(3)) + ((word >> 192) & 0x7,))
+    return values
+
+
+# -----------------------------------------------------------------------------
+# Halo index lists
+# -----------------------------------------------------------------------------
+INDEX_WORD_BYTES = 2
+INDEX_WORDS_PER_BEAT = BEAT_BYTES // INDEX_WORD_BYTES
+RECORDS_PER_BEAT = BEAT_BYTES // RECORD_BYTES
+
+
+def index_image(words):
+    """16-bit little-endian index words, padded to whole beats."""
+    return pad_beats(np.asarray([int(w) & 0xFFFF for w in words], dtype="<u2").tobytes())
+
+
+def export_bytes(count):
+    """Bytes an EXPORT_FORCES of count records covers, whole beats."""
+    return BEAT_BYTES * (-(-count // RECORDS_PER_BEAT))
 
 
 def parse_trailer(data):

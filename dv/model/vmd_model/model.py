@@ -6,7 +6,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import image, numeric
+from . import halo, image, numeric
 
 # -----------------------------------------------------------------------------
 # Builds and registers
@@ -95,6 +95,7 @@ CAUSE_NAMES = {
 TYPES_MAX = 64
 SLOTS = 8
 LIST_WORDS_MAX = (1 << 29) - 32
+IMPORT_COUNT_MAX = 65536
 
 
 def build_register(build):
@@ -306,6 +307,26 @@ class StoreResult:
 
 
 @dataclass
+class ExportResult:
+    descriptor_address: int
+    address: int
+    first: int
+    count: int
+    forces: np.ndarray           # (count, 3) int64, sign-extended 48-bit values
+    overflow: np.ndarray         # (count, 3) bool
+    overflow_known: np.ndarray   # (count, 3) bool
+    clear: bool
+
+
+@dataclass
+class ImportRecord:
+    descriptor_address: int
+    count: int
+    adds: list                   # (atom, (fx, fy, fz), flags) of every record added
+    cause: int
+
+
+@dataclass
 class RunRecord:
     descriptor_address: int
     registers: numeric.RunRegisters
@@ -349,11 +370,12 @@ class AccumulatorArray:
         self.negative = np.zeros((self.capacity, 3), dtype=object)
         self.saturated = np.zeros((self.capacity, 3), dtype=bool)
 
-    def clear(self, count):
-        self.total[:count] = 0
-        self.positive[:count] = 0
-        self.negative[:count] = 0
-        self.saturated[:count] = False
+    def clear(self, count, first=0):
+        rows = slice(first, first + count)
+        self.total[rows] = 0
+        self.positive[rows] = 0
+        self.negative[rows] = 0
+        self.saturated[rows] = False
 
     def add(self, atoms, force, saturated):
         """Add force rows (int64) to atoms, repeated atoms allowed."""
@@ -383,17 +405,18 @@ class AccumulatorArray:
         np.logical_or.at(flags, atoms, saturated)
         self.saturated |= flags
 
-    def read(self, count):
-        total = self.total[:count]
+    def read(self, count, first=0):
+        rows = slice(first, first + count)
+        total = self.total[rows]
         wrapped = np.array([[numeric.wrap(int(v), numeric.FORCE_BITS) for v in row] for row in total],
                            dtype=np.int64).reshape(count, 3)
         escaped = np.array([[not self.LIMIT_LOW <= int(v) <= self.LIMIT_HIGH for v in row] for row in total],
                            dtype=bool).reshape(count, 3)
         contained = np.array(
             [[int(p) <= self.LIMIT_HIGH and int(n) >= self.LIMIT_LOW for p, n in zip(prow, nrow)]
-             for prow, nrow in zip(self.positive[:count], self.negative[:count])],
+             for prow, nrow in zip(self.positive[rows], self.negative[rows])],
             dtype=bool).reshape(count, 3)
-        saturated = self.saturated[:count]
+        saturated = self.saturated[rows]
         overflow = escaped | saturated
         known = escaped | saturated | contained
         return wrapped, overflow, known
@@ -454,6 +477,8 @@ class VmdModel:
         self.type_entries = []
         self.accumulators.clear_all()
         self.stores = []
+        self.exports = []
+        self.imports = []
         self.runs = []
         self.errors = []
 
@@ -608,13 +633,28 @@ class VmdModel:
             return CAUSE_RANGE
         if op == image.OP_LOAD_TYPES and not 1 <= desc.arg <= TYPES_MAX:
             return CAUSE_RANGE
+        if op == image.OP_IMPORT_FORCES and desc.index & 0x3F:
+            return CAUSE_MISALIGNED
         if op == image.OP_RUN_PAIRS and 2 * desc.count + desc.npairs > LIST_WORDS_MAX:
+            return CAUSE_RANGE
+        if op == image.OP_EXPORT_FORCES and desc.count == 0:
+            return CAUSE_RANGE
+        if op == image.OP_IMPORT_FORCES and not 1 <= desc.count <= IMPORT_COUNT_MAX:
             return CAUSE_RANGE
         if op == image.OP_RUN_PAIRS:
             needed = numeric.slots_in_use(self.regs["CLASS_MAP"])
             if not (self.atoms_loaded and self.types_loaded and all(self.slot_loaded[s] for s in needed)):
                 return CAUSE_NOT_LOADED
         if op == image.OP_STORE_FORCES and not self.atoms_loaded:
+            return CAUSE_NOT_LOADED
+
+        # head checks, against ATOM_COUNT as the earlier descriptors left it
+        if op == image.OP_EXPORT_FORCES:
+            if desc.first >= self.atom_count or desc.count > self.atom_count - desc.first:
+                return CAUSE_RANGE
+            if not self.atoms_loaded:
+                return CAUSE_NOT_LOADED
+        if op == image.OP_IMPORT_FORCES and not self.atoms_loaded:
             return CAUSE_NOT_LOADED
         return CAUSE_NONE
 
@@ -636,6 +676,10 @@ class VmdModel:
             cause = self.run_pairs(desc, address)
         elif op == image.OP_STORE_FORCES:
             cause = self.store_forces(desc, address)
+        elif op == image.OP_EXPORT_FORCES:
+            cause = self.export_forces(desc, address)
+        elif op == image.OP_IMPORT_FORCES:
+            cause = self.import_forces(desc, address)
         elif op == image.OP_FENCE:
             self.completed = (self.completed + self.since_fence + 1) & MASK32
             self.since_fence = 0
@@ -787,6 +831,8 @@ class VmdModel:
         forces, overflow, known = self.accumulators.read(count)
         self.stores.append(StoreResult(address, desc.address, count, forces, overflow, known,
                                        self.energy_total, tuple(self.virial_total), desc.clear))
+        self.write_records(desc.address, forces, overflow)
+        self.memory.write(trailer, image.trailer_bytes(self.energy_total, self.virial_total))
         self.energy_register = self.energy_total
         self.energy_register_known = True
         if desc.clear:
@@ -796,3 +842,38 @@ class VmdModel:
             self.energy_register = 0
         return CAUSE_NONE
 
+    def write_records(self, address, forces, overflow):
+        """Records into the model's memory; an overflow bit the order decides is written as predicted."""
+        data = b"".join(image.record_bytes(f.tolist(), o) for f, o in zip(forces, overflow))
+        self.memory.write(address, data)
+
+    def export_forces(self, desc, address):
+        if self._write_fails(desc.address, image.export_bytes(desc.count)):
+            return CAUSE_AXI_WRITE
+        forces, overflow, known = self.accumulators.read(desc.count, desc.first)
+        self.exports.append(ExportResult(address, desc.address, desc.first, desc.count, forces, overflow, known,
+                                         desc.clear))
+        self.write_records(desc.address, forces, overflow)
+        if desc.clear:
+            self.accumulators.clear(desc.count, desc.first)
+        return CAUSE_NONE
+
+    def import_forces(self, desc, address):
+        count = desc.count
+        index_beats = -(-count // image.INDEX_WORDS_PER_BEAT)
+        record_beats = -(-count // image.RECORDS_PER_BEAT)
+        index_errors = frozenset(b for b in range(index_beats)
+                                 if self._read_fails(desc.index + image.BEAT_BYTES * b, image.BEAT_BYTES))
+        record_errors = frozenset(m for m in range(record_beats)
+                                  if self._read_fails(desc.address + image.BEAT_BYTES * m, image.BEAT_BYTES))
+        words = np.frombuffer(self.memory.read(desc.index, image.INDEX_WORD_BYTES * count), dtype="<u2")
+        records = image.parse_record_values(self.memory.read(desc.address, image.RECORD_BYTES * count), count)
+        adds, cause = halo.import_walk(words.tolist(), records, self.atom_count, index_errors, record_errors)
+        self.imports.append(ImportRecord(address, count, adds, cause or CAUSE_NONE))
+        if adds:
+            atoms = np.array([atom for atom, _, _ in adds], dtype=np.int64)
+            force = np.array([[numeric.to_signed(v, numeric.FORCE_BITS) for v in values] for _, values, _ in adds],
+                             dtype=np.int64)
+            flags = np.array([[bool(flag >> axis & 1) for axis in range(3)] for _, _, flag in adds], dtype=bool)
+            self.accumulators.add(atoms, force, flags)
+        return cause or CAUSE_NONE

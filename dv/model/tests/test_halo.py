@@ -355,17 +355,6 @@ def check_layout(decomposition):
     assert sorted(listed) == sorted(zip(i.tolist(), j.tolist(), c.tolist()))
 
 
-def whole_box(box, nlist, table_set):
-    bench = Bench()
-    for name, value in scenario.box_register_writes(box):
-        bench.write(name, value)
-    buffers = scenario.write_step_inputs(bench.memory, bench.alloc, box, table_set, [nlist],
-                                         scenario.used_slots())
-    bench.submit(scenario.step_descriptors(buffers, box.count, box.ntypes))
-    assert bench.model.err_cause == 0
-    return bench.model.stores[-1]
-
-
 def run_decomposition(decomposition, table_set):
     bench = Bench()
     for name, value in scenario.box_register_writes(decomposition.system):
@@ -388,7 +377,7 @@ def run_decomposition(decomposition, table_set):
 def check_decomposition(box, nlist, table_set, grid):
     decomposition = halo.decompose(box, nlist, grid)
     check_layout(decomposition)
-    whole = whole_box(box, nlist, table_set)
+    whole = halo.whole_box_store(box, nlist, table_set)
     first, final = run_decomposition(decomposition, table_set)
     forces = halo.owned_forces(decomposition, [store.forces for store in final])
     assert np.array_equal(forces, whole.forces)

@@ -9,6 +9,8 @@ import numpy as np
 from . import image, scenario
 from . import system as water
 
+RING_SIZE = 64
+
 # -----------------------------------------------------------------------------
 # Import walk
 # -----------------------------------------------------------------------------
@@ -244,3 +246,24 @@ def owned_forces(decomposition, region_forces):
     for region, rows in zip(decomposition.regions, region_forces):
         forces[region.owned] = rows[:len(region.owned)]
     return forces
+
+
+def whole_box_store(box, nlist, table_set, build="small", class_map=scenario.DEFAULT_CLASS_MAP):
+    """The model's STORE_FORCES of the whole box in one step on one block."""
+    # imported here because the model imports this module for the walk
+    from . import model
+
+    memory = image.MemoryImage()
+    alloc = image.Allocator()
+    block = model.VmdModel(memory, build)
+    ring = scenario.Ring(memory, alloc.alloc(RING_SIZE * image.DESC_BYTES), RING_SIZE)
+    writes = [("RING_BASE_LO", ring.base & 0xFFFFFFFF), ("RING_BASE_HI", ring.base >> 32),
+              ("RING_SIZE", RING_SIZE), ("CLASS_MAP", class_map)] + scenario.box_register_writes(box)
+    for name, value in writes:
+        block.write(model.OFFSET[name], value)
+    buffers = scenario.write_step_inputs(memory, alloc, box, table_set, [nlist], scenario.used_slots(class_map))
+    tail, _ = ring.put(scenario.step_descriptors(buffers, box.count, box.ntypes))
+    block.write(model.OFFSET["RING_TAIL"], tail)
+    if block.err_cause:
+        raise RuntimeError("whole box step stopped with cause %d" % block.err_cause)
+    return block.stores[-1]

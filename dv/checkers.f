@@ -35,3 +35,4 @@ checkers/vmd_list_streamer_deal_chk.sv
 checkers/vmd_jfifo_chk.sv
 checkers/vmd_desc_engine_runset_chk.sv
 checkers/vmd_accum_bank_formal_chk.sv
+checkers/vmd_halo_import_chk.sv

@@ -566,3 +566,39 @@ bind vmd_accum_bank vmd_accum_bank_formal_chk u_vmd_accum_bank_formal_chk (
     .ram_wr_addr   (ram_wr_addr),
     .ram_wr_data   (ram_wr_data)
 );
+
+// Halo import
+bind vmd_halo_import vmd_halo_import_chk u_vmd_halo_import_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .drain         (drain),
+    .start         (start),
+    .count         (count),
+    .atom_count    (atom_count),
+    .idx_req_valid (idx_req_valid),
+    .idx_req_ready (idx_req_ready),
+    .idx_req_addr  (idx_req_addr),
+    .idx_req_beats (idx_req_beats),
+    .idx_valid     (idx_valid),
+    .idx_ready     (idx_ready),
+    .rec_req_valid (rec_req_valid),
+    .rec_req_ready (rec_req_ready),
+    .rec_req_addr  (rec_req_addr),
+    .rec_req_beats (rec_req_beats),
+    .rec_valid     (rec_valid),
+    .rec_ready     (rec_ready),
+    .add_valid     (add_valid),
+    .add_ready     (add_ready),
+    .add_con       (add_con),
+    .done          (done),
+    .err_valid     (err_valid),
+    .err_cause     (err_cause),
+    .idle          (idle),
+    .idx_space     (idx_space_reg),
+    .ibuf_landed   (ibuf_landed_reg),
+    .ibuf_read     (ibuf_read),
+    .stage_push    (ibuf_read_reg),
+    .stage_in_ready(stage_in_ready),
+    .word_valid    (word_valid_reg),
+    .rec_head_valid(rec_head_valid)
+);

@@ -392,7 +392,7 @@ def check_decomposition(box, nlist, table_set, grid):
 
 
 @pytest.mark.parametrize("shape", ["ortho", "dodecahedron"])
-@pytest.mark.parametrize("grid", [(2, 1, 1), (2, 2, 1)])
+@pytest.mark.parametrize("grid", [(2, 1, 1), (2, 2, 1), (4, 1, 1)])
 def test_decomposition_matches_whole_box(shape, grid):
     check_decomposition(*water_input(REDUCED[shape], 11, shape), grid)
 

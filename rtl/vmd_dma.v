@@ -92,6 +92,22 @@ module vmd_dma (
     sdata_ready,
     sdata_data,
     sdata_strb,
+    hidx_req_valid,
+    hidx_req_ready,
+    hidx_req_addr,
+    hidx_req_beats,
+    hidx_valid,
+    hidx_ready,
+    hidx_data,
+    hidx_err,
+    hrec_req_valid,
+    hrec_req_ready,
+    hrec_req_addr,
+    hrec_req_beats,
+    hrec_valid,
+    hrec_ready,
+    hrec_data,
+    hrec_err,
     drain,
     dma_idle,
     dma_wr_idle,
@@ -107,13 +123,18 @@ module vmd_dma (
   // Local sizes
   // ==========================================================================
 
-  localparam CLIENTS = 5;
+  localparam CLIENTS = 7;
   localparam CLIENT_W = 3;
   localparam CLIENT_DESC = 0;
   localparam CLIENT_LIST = 1;
   localparam CLIENT_ATOM = 2;
+  localparam CLIENT_TYPE = 4;
+  localparam CLIENT_HIDX = 5;
+  localparam CLIENT_HREC = 6;
+  // Write errors report client code 5, which import reads never report.
   localparam CLIENT_STORE = 3'd5;
   localparam LOADERS = 3;
+  localparam IMPORTS = 2;
 
   // ==========================================================================
   // Ports
@@ -227,6 +248,26 @@ module vmd_dma (
   input wire [BEAT_W-1:0] sdata_data;
   input wire [STRB_W-1:0] sdata_strb;
 
+  // Import index list read
+  input wire hidx_req_valid;
+  output wire hidx_req_ready;
+  input wire [ADDR_W-1:0] hidx_req_addr;
+  input wire [JOB_BEATS_W-1:0] hidx_req_beats;
+  output wire hidx_valid;
+  input wire hidx_ready;
+  output wire [BEAT_W-1:0] hidx_data;
+  output wire hidx_err;
+
+  // Import record read
+  input wire hrec_req_valid;
+  output wire hrec_req_ready;
+  input wire [ADDR_W-1:0] hrec_req_addr;
+  input wire [JOB_BEATS_W-1:0] hrec_req_beats;
+  output wire hrec_valid;
+  input wire hrec_ready;
+  output wire [BEAT_W-1:0] hrec_data;
+  output wire hrec_err;
+
   // Drain, status and errors
   input wire drain;
   output wire dma_idle;
@@ -247,10 +288,14 @@ module vmd_dma (
   wire [            LOADERS-1:0] load_job_valid;
   wire [     LOADERS*ADDR_W-1:0] load_job_addr;
   wire [LOADERS*JOB_BEATS_W-1:0] load_job_beats;
+  wire [            IMPORTS-1:0] import_job_valid;
+  wire [     IMPORTS*ADDR_W-1:0] import_job_addr;
+  wire [IMPORTS*JOB_BEATS_W-1:0] import_job_beats;
   wire [            CLIENTS-1:0] client_take;
   wire                           beat_valid;
   wire [           CLIENT_W-1:0] beat_client;
   wire [             BEAT_W-1:0] beat_data;
+  wire                           beat_err;
   wire                           rd_err_valid;
   wire [           CLIENT_W-1:0] rd_err_client;
   wire [         LIST_TAG_W-1:0] rd_err_tag;
@@ -287,11 +332,16 @@ module vmd_dma (
   // Read jobs
   // ==========================================================================
 
-  assign job_valid        = {load_job_valid, list_req_valid, dfetch_req_valid};
-  assign job_addr         = {load_job_addr, list_req_addr, dfetch_req_addr};
-  assign job_beats        = {load_job_beats, list_req_beats, dfetch_req_beats};
+  assign import_job_valid = {hrec_req_valid, hidx_req_valid};
+  assign import_job_addr  = {hrec_req_addr, hidx_req_addr};
+  assign import_job_beats = {hrec_req_beats, hidx_req_beats};
+  assign job_valid        = {import_job_valid, load_job_valid, list_req_valid, dfetch_req_valid};
+  assign job_addr         = {import_job_addr, load_job_addr, list_req_addr, dfetch_req_addr};
+  assign job_beats        = {import_job_beats, load_job_beats, list_req_beats, dfetch_req_beats};
   assign dfetch_req_ready = job_ready[CLIENT_DESC];
   assign list_req_ready   = job_ready[CLIENT_LIST];
+  assign hidx_req_ready   = job_ready[CLIENT_HIDX];
+  assign hrec_req_ready   = job_ready[CLIENT_HREC];
 
   vmd_dma_rd u_rd (
       .clk          (clk),
@@ -316,6 +366,7 @@ module vmd_dma (
       .beat_valid   (beat_valid),
       .beat_client  (beat_client),
       .beat_data    (beat_data),
+      .beat_err     (beat_err),
       .err_valid    (rd_err_valid),
       .err_client   (rd_err_client),
       .err_tag      (rd_err_tag),
@@ -333,9 +384,10 @@ module vmd_dma (
       .beat_valid      (beat_valid),
       .beat_client     (beat_client),
       .beat_data       (beat_data),
+      .beat_err        (beat_err),
       .client_take     (client_take),
       .load_job_valid  (load_job_valid),
-      .load_job_ready  (job_ready[CLIENTS-1:CLIENT_ATOM]),
+      .load_job_ready  (job_ready[CLIENT_TYPE:CLIENT_ATOM]),
       .load_job_addr   (load_job_addr),
       .load_job_beats  (load_job_beats),
       .desc_valid      (desc_valid),
@@ -370,6 +422,14 @@ module vmd_dma (
       .type_wr_valid   (type_wr_valid),
       .type_wr_index   (type_wr_index),
       .type_wr_data    (type_wr_data),
+      .hidx_valid      (hidx_valid),
+      .hidx_ready      (hidx_ready),
+      .hidx_data       (hidx_data),
+      .hidx_err        (hidx_err),
+      .hrec_valid      (hrec_valid),
+      .hrec_ready      (hrec_ready),
+      .hrec_data       (hrec_data),
+      .hrec_err        (hrec_err),
       .clients_idle    (clients_idle)
   );
 

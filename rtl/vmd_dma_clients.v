@@ -9,6 +9,7 @@ module vmd_dma_clients (
     beat_valid,
     beat_client,
     beat_data,
+    beat_err,
     client_take,
     load_job_valid,
     load_job_ready,
@@ -46,6 +47,14 @@ module vmd_dma_clients (
     type_wr_valid,
     type_wr_index,
     type_wr_data,
+    hidx_valid,
+    hidx_ready,
+    hidx_data,
+    hidx_err,
+    hrec_valid,
+    hrec_ready,
+    hrec_data,
+    hrec_err,
     clients_idle
 );
 
@@ -55,23 +64,28 @@ module vmd_dma_clients (
   // Local sizes
   // ==========================================================================
 
-  localparam CLIENTS = 5;
+  localparam CLIENTS = 7;
   localparam CLIENT_W = 3;
   localparam CLIENT_DESC = 3'd0;
   localparam CLIENT_LIST = 3'd1;
   localparam CLIENT_ATOM = 3'd2;
   localparam CLIENT_TABLE = 3'd3;
   localparam CLIENT_TYPE = 3'd4;
+  localparam CLIENT_HIDX = 3'd5;
+  localparam CLIENT_HREC = 3'd6;
   localparam LOADERS = 3;
   localparam LOAD_ATOM = 0;
   localparam LOAD_TABLE = 1;
   localparam LOAD_TYPE = 2;
 
   // Buffer depths cover the three-cycle loop from landing read to credit
-  // return, so the list runs at one beat per cycle and descriptors at half.
+  // return, so the list and import streams run at one beat per cycle and
+  // descriptors at half.
   localparam DESC_DEPTH = 2;
   localparam LIST_DEPTH = 3;
+  localparam IMPORT_DEPTH = 3;
   localparam BUF_CNT_W = 2;
+  localparam IMPORT_BEAT_W = BEAT_W + 1;
 
   localparam TABLE_BEATS = SEGS / 2;
   localparam TYPES_PER_BEAT = BEAT_W / TYPE_ENTRY_W;
@@ -91,6 +105,7 @@ module vmd_dma_clients (
   input wire beat_valid;
   input wire [CLIENT_W-1:0] beat_client;
   input wire [BEAT_W-1:0] beat_data;
+  input wire beat_err;
   output wire [CLIENTS-1:0] client_take;
 
   // Load jobs to the read slots
@@ -139,6 +154,16 @@ module vmd_dma_clients (
   output wire [TYPE_IDX_W-1:0] type_wr_index;
   output wire [TYPE_ENTRY_W-1:0] type_wr_data;
 
+  // Import index and record streams
+  output wire hidx_valid;
+  input wire hidx_ready;
+  output wire [BEAT_W-1:0] hidx_data;
+  output wire hidx_err;
+  output wire hrec_valid;
+  input wire hrec_ready;
+  output wire [BEAT_W-1:0] hrec_data;
+  output wire hrec_err;
+
   output wire clients_idle;
 
   // ==========================================================================
@@ -151,6 +176,8 @@ module vmd_dma_clients (
   wire                     beat_atom = beat_valid && beat_client == CLIENT_ATOM && !drain;
   wire                     beat_table = beat_valid && beat_client == CLIENT_TABLE && !drain;
   wire                     beat_type = beat_valid && beat_client == CLIENT_TYPE && !drain;
+  wire                     beat_hidx = beat_valid && beat_client == CLIENT_HIDX && !drain;
+  wire                     beat_hrec = beat_valid && beat_client == CLIENT_HREC && !drain;
 
   // Stream buffers
   wire                     desc_buf_valid;
@@ -160,6 +187,16 @@ module vmd_dma_clients (
   // Ready for the checker, since the take signals keep room for every beat
   wire                     desc_buf_ready;
   wire                     list_buf_ready;
+  wire                     hidx_buf_ready;
+  wire                     hrec_buf_ready;
+
+  // Import buffers, data with the response flag on top
+  wire                     hidx_buf_valid;
+  wire [    BUF_CNT_W-1:0] hidx_buf_count;
+  wire [IMPORT_BEAT_W-1:0] hidx_buf_data;
+  wire                     hrec_buf_valid;
+  wire [    BUF_CNT_W-1:0] hrec_buf_count;
+  wire [IMPORT_BEAT_W-1:0] hrec_buf_data;
 
   // Atom loader
   reg                      aload_busy_reg;
@@ -249,6 +286,56 @@ module vmd_dma_clients (
       ({1'b0, desc_buf_count} + {{BUF_CNT_W{1'b0}}, beat_desc}) < DESC_DEPTH;
   assign client_take[CLIENT_LIST] =
       ({1'b0, list_buf_count} + {{BUF_CNT_W{1'b0}}, beat_list}) < LIST_DEPTH;
+
+  // ==========================================================================
+  // Import buffers
+  // ==========================================================================
+
+  vmd_fifo #(
+      .WIDTH(IMPORT_BEAT_W),
+      .DEPTH(IMPORT_DEPTH),
+      .CNT_W(BUF_CNT_W)
+  ) u_hidx_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (drain),
+      .in_valid (beat_hidx),
+      .in_ready (hidx_buf_ready),
+      .in_data  ({beat_err, beat_data}),
+      .out_valid(hidx_buf_valid),
+      .out_ready(hidx_ready && live),
+      .out_data (hidx_buf_data),
+      .count    (hidx_buf_count)
+  );
+
+  vmd_fifo #(
+      .WIDTH(IMPORT_BEAT_W),
+      .DEPTH(IMPORT_DEPTH),
+      .CNT_W(BUF_CNT_W)
+  ) u_hrec_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (drain),
+      .in_valid (beat_hrec),
+      .in_ready (hrec_buf_ready),
+      .in_data  ({beat_err, beat_data}),
+      .out_valid(hrec_buf_valid),
+      .out_ready(hrec_ready && live),
+      .out_data (hrec_buf_data),
+      .count    (hrec_buf_count)
+  );
+
+  assign hidx_valid = hidx_buf_valid && live;
+  assign hidx_data = hidx_buf_data[BEAT_W-1:0];
+  assign hidx_err = hidx_buf_data[BEAT_W];
+  assign hrec_valid = hrec_buf_valid && live;
+  assign hrec_data = hrec_buf_data[BEAT_W-1:0];
+  assign hrec_err = hrec_buf_data[BEAT_W];
+
+  assign client_take[CLIENT_HIDX] =
+      ({1'b0, hidx_buf_count} + {{BUF_CNT_W{1'b0}}, beat_hidx}) < IMPORT_DEPTH;
+  assign client_take[CLIENT_HREC] =
+      ({1'b0, hrec_buf_count} + {{BUF_CNT_W{1'b0}}, beat_hrec}) < IMPORT_DEPTH;
 
   // ==========================================================================
   // Atom loader
@@ -447,6 +534,6 @@ module vmd_dma_clients (
 
   assign clients_idle = (desc_buf_count == 0) && (list_buf_count == 0) && !aload_busy_reg &&
       !atom_valid_reg && !aload_done_reg && !tload_busy_reg && !tload_done_reg &&
-      !yload_busy_reg && !yload_done_reg;
+      !yload_busy_reg && !yload_done_reg && (hidx_buf_count == 0) && (hrec_buf_count == 0);
 
 endmodule

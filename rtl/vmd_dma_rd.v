@@ -25,6 +25,7 @@ module vmd_dma_rd (
     beat_valid,
     beat_client,
     beat_data,
+    beat_err,
     err_valid,
     err_client,
     err_tag,
@@ -37,11 +38,14 @@ module vmd_dma_rd (
   // Local sizes
   // ==========================================================================
 
-  localparam CLIENTS = 5;
+  localparam CLIENTS = 7;
   localparam CLIENT_W = 3;
   localparam CLIENT_LIST = 1;
+  localparam CLIENT_HIDX = 5;
+  localparam CLIENT_HREC = 6;
   localparam CLIENT_SLOTS = 4;
-  localparam CLIENT_CNT_W = 3;
+  localparam HREC_SLOTS = READ_SLOTS - 2;
+  localparam CLIENT_CNT_W = 4;
   localparam SLOT_IDX_W = 4;
   localparam BEAT_IDX_W = 4;
   localparam BEAT_CNT_W = 5;
@@ -84,6 +88,7 @@ module vmd_dma_rd (
   output wire beat_valid;
   output wire [CLIENT_W-1:0] beat_client;
   output wire [BEAT_W-1:0] beat_data;
+  output wire beat_err;
 
   // Errors and status
   output wire err_valid;
@@ -112,6 +117,8 @@ module vmd_dma_rd (
   reg  [        READ_SLOTS-1:0] slot_discard_reg;
   reg  [        READ_SLOTS-1:0] slot_err_reg;
   reg  [        READ_SLOTS-1:0] slot_full_reg;
+  reg  [        READ_SLOTS-1:0] slot_import_reg;
+  reg  [        BEAT_IDX_W-1:0] slot_err_beat_reg [0:READ_SLOTS-1];
   reg  [        LIST_TAG_W-1:0] slot_tag_reg      [0:READ_SLOTS-1];
   reg  [          CLIENT_W-1:0] slot_client_reg   [0:READ_SLOTS-1];
   reg  [        BEAT_IDX_W-1:0] slot_last_reg     [0:READ_SLOTS-1];
@@ -139,6 +146,7 @@ module vmd_dma_rd (
   // Delivery stage
   reg                           beat_valid_reg;
   reg  [          CLIENT_W-1:0] beat_client_reg;
+  reg                           beat_err_reg;
 
   // Error report
   reg                           err_valid_reg;
@@ -148,6 +156,7 @@ module vmd_dma_rd (
   // Burst sizing
   reg  [        BEAT_CNT_W-1:0] burst_len         [   0:CLIENTS-1];
   reg  [        BEAT_CNT_W-1:0] to_boundary;
+  reg  [           CLIENTS-1:0] below_limit;
   reg  [           CLIENTS-1:0] ar_want;
   reg  [           CLIENTS-1:0] job_accept;
 
@@ -168,11 +177,13 @@ module vmd_dma_rd (
   reg  [        SLOT_IDX_W-1:0] head_slot         [   0:CLIENTS-1];
   reg  [        BEAT_IDX_W-1:0] head_rd_cnt       [   0:CLIENTS-1];
   reg  [           CLIENTS-1:0] head_last;
+  reg  [           CLIENTS-1:0] head_err;
   reg  [           CLIENTS-1:0] dl_want;
   wire [           CLIENTS-1:0] dl_grant;
   wire [          CLIENT_W-1:0] dl_client;
   wire                          dl_fire;
   reg  [       LAND_ADDR_W-1:0] dl_addr;
+  reg                           dl_err;
   reg  [        READ_SLOTS-1:0] slot_read;
   reg  [        READ_SLOTS-1:0] slot_avail;
   reg  [        READ_SLOTS-1:0] slot_free;
@@ -183,6 +194,7 @@ module vmd_dma_rd (
   wire [        BEAT_IDX_W-1:0] land_beat;
   wire                          land_last;
   wire [       LAND_ADDR_W-1:0] land_addr;
+  wire                          land_import;
   wire                          land_err_new;
 
   // ==========================================================================
@@ -259,11 +271,18 @@ module vmd_dma_rd (
     end
   end
 
-  // List reads take any free slot, every other client at most four.
+  // List reads take any free slot and import records all but two, so that
+  // the index list and a descriptor fetch always find one. Every other client
+  // holds at most four.
   always @(*) begin
     for (c = 0; c < CLIENTS; c = c + 1) begin
+      if (c == CLIENT_HREC) begin
+        below_limit[c] = client_cnt_reg[c] < HREC_SLOTS[CLIENT_CNT_W-1:0];
+      end else begin
+        below_limit[c] = client_cnt_reg[c] < CLIENT_SLOTS[CLIENT_CNT_W-1:0];
+      end
       ar_want[c] = job_active_reg[c] && any_free && ar_push_ready && !drain &&
-          (c == CLIENT_LIST || client_cnt_reg[c] < CLIENT_SLOTS);
+          (c == CLIENT_LIST || below_limit[c]);
     end
   end
 
@@ -360,7 +379,8 @@ module vmd_dma_rd (
   assign land_beat    = slot_wr_cnt_reg[r_id_reg][BEAT_IDX_W-1:0];
   assign land_last    = (land_beat == slot_last_reg[r_id_reg]);
   assign land_addr    = {r_id_reg, land_beat};
-  assign land_err_new = land_write && r_err_reg && !slot_err_reg[r_id_reg];
+  assign land_import  = slot_import_reg[r_id_reg];
+  assign land_err_new = land_write && r_err_reg && !slot_err_reg[r_id_reg] && !land_import;
 
   vmd_ram_1r1w #(
       .DEPTH (LAND_DEPTH),
@@ -382,7 +402,8 @@ module vmd_dma_rd (
 
   always @(*) begin
     for (s = 0; s < READ_SLOTS; s = s + 1) begin
-      slot_avail[s] = (slot_wr_cnt_reg[s] != {1'b0, slot_rd_cnt_reg[s]}) && !slot_err_reg[s];
+      slot_avail[s] = (slot_wr_cnt_reg[s] != {1'b0, slot_rd_cnt_reg[s]}) &&
+          (!slot_err_reg[s] || slot_import_reg[s]);
       slot_free[s] = (slot_read[s] && slot_rd_cnt_reg[s] == slot_last_reg[s]) ||
           (slot_busy_reg[s] && slot_discard_reg[s] && slot_full_reg[s]);
     end
@@ -394,6 +415,7 @@ module vmd_dma_rd (
       slot_discard_reg <= {READ_SLOTS{1'b0}};
       slot_err_reg     <= {READ_SLOTS{1'b0}};
       slot_full_reg    <= {READ_SLOTS{1'b0}};
+      slot_import_reg  <= {READ_SLOTS{1'b0}};
       for (s = 0; s < READ_SLOTS; s = s + 1) begin
         slot_wr_cnt_reg[s] <= {BEAT_CNT_W{1'b0}};
         slot_rd_cnt_reg[s] <= {BEAT_IDX_W{1'b0}};
@@ -405,6 +427,7 @@ module vmd_dma_rd (
           slot_discard_reg[s] <= 1'b0;
           slot_err_reg[s]     <= 1'b0;
           slot_full_reg[s]    <= 1'b0;
+          slot_import_reg[s]  <= ar_grant[CLIENT_HIDX] || ar_grant[CLIENT_HREC];
           slot_tag_reg[s]     <= list_tag_reg;
           slot_client_reg[s]  <= ar_client;
           slot_last_reg[s]    <= ar_push_len;
@@ -418,6 +441,9 @@ module vmd_dma_rd (
             end
             if (r_err_reg) begin
               slot_err_reg[s] <= 1'b1;
+            end
+            if (r_err_reg && !slot_err_reg[s]) begin
+              slot_err_beat_reg[s] <= land_beat;
             end
           end
           if (slot_read[s]) begin
@@ -460,12 +486,14 @@ module vmd_dma_rd (
   // Each client keeps its slots in address issue order.
   generate
     for (g = 0; g < CLIENTS; g = g + 1) begin : g_order
+      localparam ORDER_DEPTH = (g == CLIENT_LIST) ? READ_SLOTS :
+          ((g == CLIENT_HREC) ? HREC_SLOTS : CLIENT_SLOTS);
       // Ready and count stay open, since the slots bound the occupancy.
       wire                   order_push_ready;
       wire [ORDER_CNT_W-1:0] order_count;
       vmd_fifo #(
           .WIDTH(SLOT_IDX_W),
-          .DEPTH((g == CLIENT_LIST) ? READ_SLOTS : CLIENT_SLOTS),
+          .DEPTH(ORDER_DEPTH),
           .CNT_W(ORDER_CNT_W)
       ) u_order (
           .clk      (clk),
@@ -491,6 +519,15 @@ module vmd_dma_rd (
     end
   end
 
+  // Import beats carry their read response. From the first errored beat of a
+  // burst on, every beat is marked.
+  always @(*) begin
+    for (c = 0; c < CLIENTS; c = c + 1) begin
+      head_err[c] = (c == CLIENT_HIDX || c == CLIENT_HREC) && slot_err_reg[head_slot[c]] &&
+          (slot_err_beat_reg[head_slot[c]] <= head_rd_cnt[c]);
+    end
+  end
+
   vmd_rr_arb #(
       .N    (CLIENTS),
       .IDX_W(CLIENT_W)
@@ -506,9 +543,11 @@ module vmd_dma_rd (
 
   always @(*) begin
     dl_addr = {LAND_ADDR_W{1'b0}};
+    dl_err  = 1'b0;
     for (c = 0; c < CLIENTS; c = c + 1) begin
       if (dl_grant[c]) begin
         dl_addr = dl_addr | {head_slot[c], head_rd_cnt[c]};
+        dl_err  = dl_err | head_err[c];
       end
     end
     for (s = 0; s < READ_SLOTS; s = s + 1) begin
@@ -527,17 +566,20 @@ module vmd_dma_rd (
   always @(posedge clk) begin
     if (dl_fire) begin
       beat_client_reg <= dl_client;
+      beat_err_reg    <= dl_err;
     end
   end
 
   assign beat_valid  = beat_valid_reg;
   assign beat_client = beat_client_reg;
+  assign beat_err    = beat_err_reg;
 
   // ==========================================================================
   // Error report and status
   // ==========================================================================
 
-  // One report per read, on its first beat with SLVERR or DECERR.
+  // One report per read, on its first beat with SLVERR or DECERR. Import
+  // reads report none, since their beats carry the response.
   always @(posedge clk) begin
     if (!rst_n) begin
       err_valid_reg <= 1'b0;

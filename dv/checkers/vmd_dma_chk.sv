@@ -74,6 +74,22 @@ module vmd_dma_chk (
     input logic         sdata_ready,
     input logic [511:0] sdata_data,
     input logic [ 63:0] sdata_strb,
+    input logic         hidx_req_valid,
+    input logic         hidx_req_ready,
+    input logic [ 63:0] hidx_req_addr,
+    input logic [ 23:0] hidx_req_beats,
+    input logic         hidx_valid,
+    input logic         hidx_ready,
+    input logic [511:0] hidx_data,
+    input logic         hidx_err,
+    input logic         hrec_req_valid,
+    input logic         hrec_req_ready,
+    input logic [ 63:0] hrec_req_addr,
+    input logic [ 23:0] hrec_req_beats,
+    input logic         hrec_valid,
+    input logic         hrec_ready,
+    input logic [511:0] hrec_data,
+    input logic         hrec_err,
     input logic         drain,
     input logic         dma_idle,
     input logic         dma_wr_idle,
@@ -90,6 +106,10 @@ module vmd_dma_chk (
   localparam CLIENT_STORE = 3'd5;
   localparam WRITES_MAX = 16;
   localparam BURST_Q = 32;
+  localparam IMPORTS = 2;
+  localparam IMPORT_INDEX = 0;
+  localparam IMPORT_RECORDS = 1;
+  localparam IMPORT_Q = 32;
 
   // ==========================================================================
   // Shadow state
@@ -103,11 +123,11 @@ module vmd_dma_chk (
 
   // Reads outstanding per ID and beats still due
   logic [15:0] read_open;
-  logic [ 4:0] read_left   [     16];
+  logic [ 4:0] read_left    [     16];
 
   // Write bursts addressed and not answered, lengths of bursts awaiting data
   int          writes_open;
-  logic [ 3:0] burst_len_q [BURST_Q];
+  logic [ 3:0] burst_len_q  [BURST_Q];
   int          burst_wr;
   int          burst_rd;
   logic [ 3:0] burst_beat;
@@ -117,6 +137,23 @@ module vmd_dma_chk (
   logic        tload_open;
   logic        yload_open;
   logic        store_open;
+
+  // Import jobs accepted and not yet delivered in full: start beat within
+  // its 1 KB block and length, the beats of the head job delivered, and
+  // whether the last beat had an error with more of its burst to come
+  logic        imp_req_fire [IMPORTS];
+  logic [ 3:0] imp_req_start[IMPORTS];
+  logic [23:0] imp_req_beats[IMPORTS];
+  logic        imp_beat_fire[IMPORTS];
+  logic        imp_beat_err [IMPORTS];
+  logic [ 3:0] imp_start_q  [IMPORTS] [IMPORT_Q];
+  logic [23:0] imp_beats_q  [IMPORTS] [IMPORT_Q];
+  int          imp_wr       [IMPORTS];
+  int          imp_rd       [IMPORTS];
+  logic [23:0] imp_pos      [IMPORTS];
+  logic        imp_err_run  [IMPORTS];
+  logic        imp_job_open [IMPORTS];
+  logic        imp_burst_end[IMPORTS];
 
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign r_fire  = m_axi_rvalid && m_axi_rready;
@@ -159,6 +196,51 @@ module vmd_dma_chk (
     end
   end
 
+  assign imp_req_fire[IMPORT_INDEX]    = hidx_req_valid && hidx_req_ready && !drain;
+  assign imp_req_start[IMPORT_INDEX]   = hidx_req_addr[9:6];
+  assign imp_req_beats[IMPORT_INDEX]   = hidx_req_beats;
+  assign imp_beat_fire[IMPORT_INDEX]   = hidx_valid && hidx_ready;
+  assign imp_beat_err[IMPORT_INDEX]    = hidx_err;
+  assign imp_req_fire[IMPORT_RECORDS]  = hrec_req_valid && hrec_req_ready && !drain;
+  assign imp_req_start[IMPORT_RECORDS] = hrec_req_addr[9:6];
+  assign imp_req_beats[IMPORT_RECORDS] = hrec_req_beats;
+  assign imp_beat_fire[IMPORT_RECORDS] = hrec_valid && hrec_ready;
+  assign imp_beat_err[IMPORT_RECORDS]  = hrec_err;
+
+  always_comb begin
+    for (int i = 0; i < IMPORTS; i++) begin
+      imp_job_open[i] = imp_wr[i] != imp_rd[i];
+      imp_burst_end[i] = imp_start_q[i][imp_rd[i]%IMPORT_Q] + imp_pos[i][3:0] == 4'd15 ||
+          imp_pos[i] + 24'd1 == imp_beats_q[i][imp_rd[i]%IMPORT_Q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < IMPORTS; i++) begin
+      if (!rst_n || drain) begin
+        imp_wr[i]      <= 0;
+        imp_rd[i]      <= 0;
+        imp_pos[i]     <= '0;
+        imp_err_run[i] <= 1'b0;
+      end else begin
+        if (imp_req_fire[i] && imp_req_beats[i] != 24'd0) begin
+          imp_start_q[i][imp_wr[i]%IMPORT_Q] <= imp_req_start[i];
+          imp_beats_q[i][imp_wr[i]%IMPORT_Q] <= imp_req_beats[i];
+          imp_wr[i] <= imp_wr[i] + 1;
+        end
+        if (imp_beat_fire[i] && imp_job_open[i]) begin
+          imp_err_run[i] <= imp_beat_err[i] && !imp_burst_end[i];
+          if (imp_pos[i] + 24'd1 == imp_beats_q[i][imp_rd[i]%IMPORT_Q]) begin
+            imp_pos[i] <= '0;
+            imp_rd[i]  <= imp_rd[i] + 1;
+          end else begin
+            imp_pos[i] <= imp_pos[i] + 24'd1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || drain) begin
       aload_open <= 1'b0;
@@ -184,8 +266,9 @@ module vmd_dma_chk (
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !(m_axi_arvalid || m_axi_rready || m_axi_awvalid ||
       m_axi_wvalid || m_axi_bready || dfetch_req_ready || list_req_ready || aload_req_ready ||
-      tload_req_ready || yload_req_ready || store_req_ready || sdata_ready || desc_valid ||
-      list_valid || atom_wr_valid || table_wr_valid || type_wr_valid));
+      tload_req_ready || yload_req_ready || store_req_ready || sdata_ready || hidx_req_ready ||
+      hrec_req_ready || desc_valid || list_valid || atom_wr_valid || table_wr_valid ||
+      type_wr_valid || hidx_valid || hrec_valid));
 
   default clocking cb @(posedge clk);
   endclocking
@@ -275,10 +358,53 @@ module vmd_dma_chk (
   assert property (list_req_valid && !list_req_ready |=> drain || (list_req_valid && $stable(
       {list_req_addr, list_req_beats, list_req_tag}
   )));
+  a_hidx_req_hold :
+  assert property (hidx_req_valid && !hidx_req_ready |=> drain || (hidx_req_valid && $stable(
+      {hidx_req_addr, hidx_req_beats}
+  )));
+  a_hrec_req_hold :
+  assert property (hrec_req_valid && !hrec_req_ready |=> drain || (hrec_req_valid && $stable(
+      {hrec_req_addr, hrec_req_beats}
+  )));
   a_sdata_hold :
   assert property (sdata_valid && !sdata_ready |=> drain || (sdata_valid && $stable(
       {sdata_data, sdata_strb}
   )));
+
+  // ==========================================================================
+  // Import streams
+  // ==========================================================================
+
+  // Import jobs are whole beats from an aligned address, and each client has
+  // one job at a time.
+  a_hidx_req_shape :
+  assert property (hidx_req_valid |-> hidx_req_addr[5:0] == 6'd0 && hidx_req_beats != 24'd0);
+  a_hrec_req_shape :
+  assert property (hrec_req_valid |-> hrec_req_addr[5:0] == 6'd0 && hrec_req_beats != 24'd0);
+  a_hidx_one_job :
+  assert property (imp_req_fire[IMPORT_INDEX] |=> !hidx_req_ready || drain);
+  a_hrec_one_job :
+  assert property (imp_req_fire[IMPORT_RECORDS] |=> !hrec_req_ready || drain);
+
+  a_hidx_hold :
+  assert property (hidx_valid && !hidx_ready |=> drain || (hidx_valid && $stable(
+      {hidx_data, hidx_err}
+  )));
+  a_hrec_hold :
+  assert property (hrec_valid && !hrec_ready |=> drain || (hrec_valid && $stable(
+      {hrec_data, hrec_err}
+  )));
+
+  // Beats only for accepted jobs, and once a beat is marked, so is the rest
+  // of its burst.
+  a_hidx_beat_owed :
+  assert property (imp_beat_fire[IMPORT_INDEX] |-> imp_job_open[IMPORT_INDEX]);
+  a_hrec_beat_owed :
+  assert property (imp_beat_fire[IMPORT_RECORDS] |-> imp_job_open[IMPORT_RECORDS]);
+  a_hidx_error_sticky :
+  assert property (imp_beat_fire[IMPORT_INDEX] && imp_err_run[IMPORT_INDEX] |-> hidx_err);
+  a_hrec_error_sticky :
+  assert property (imp_beat_fire[IMPORT_RECORDS] && imp_err_run[IMPORT_RECORDS] |-> hrec_err);
 
   // Load writes and completions only inside their own job
   a_atom_write_open :
@@ -303,7 +429,8 @@ module vmd_dma_chk (
   // Nothing is delivered while draining.
   a_drain_quiet :
   assert property (drain |-> !(desc_valid || list_valid || atom_wr_valid || table_wr_valid ||
-      type_wr_valid || aload_done || tload_done || yload_done || store_done));
+      type_wr_valid || aload_done || tload_done || yload_done || store_done || hidx_valid ||
+      hrec_valid));
 
   // ==========================================================================
   // Errors and status
@@ -318,6 +445,9 @@ module vmd_dma_chk (
   a_idle_nothing_open :
   assert property (dma_idle |-> read_open == '0 && writes_open == 0 && !m_axi_arvalid &&
       !m_axi_awvalid && !m_axi_wvalid);
+  a_idle_imports_done :
+  assert property (dma_idle |-> !imp_job_open[IMPORT_INDEX] && !imp_job_open[IMPORT_RECORDS] &&
+      !hidx_valid && !hrec_valid);
   a_wr_idle_nothing_open :
   assert property (dma_wr_idle |-> writes_open == 0 && !m_axi_awvalid && !m_axi_wvalid);
 
@@ -337,5 +467,13 @@ module vmd_dma_chk (
   cover property (drain && read_open != '0);
   c_drain_writes_open :
   cover property (drain && m_axi_wvalid);
+  c_hidx_error_beat :
+  cover property (imp_beat_fire[IMPORT_INDEX] && hidx_err);
+  c_hrec_error_beat :
+  cover property (imp_beat_fire[IMPORT_RECORDS] && hrec_err);
+  c_import_streams_together :
+  cover property (imp_beat_fire[IMPORT_INDEX] && imp_beat_fire[IMPORT_RECORDS]);
+  c_drain_import_open :
+  cover property (drain && imp_job_open[IMPORT_RECORDS]);
 
 endmodule

@@ -10,8 +10,14 @@ module vmd_dma_clients_chk (
     input logic        beat_list,
     input logic        beat_table,
     input logic        beat_type,
+    input logic        beat_hidx,
+    input logic        beat_hrec,
     input logic        desc_buf_ready,
     input logic        list_buf_ready,
+    input logic        hidx_buf_ready,
+    input logic        hrec_buf_ready,
+    input logic [ 1:0] hidx_buf_count,
+    input logic [ 1:0] hrec_buf_count,
     input logic        aload_accept,
     input logic        tload_accept,
     input logic        yload_accept,
@@ -75,6 +81,14 @@ module vmd_dma_clients_chk (
   assert property (beat_desc |-> desc_buf_ready);
   a_list_room :
   assert property (beat_list |-> list_buf_ready);
+  a_hidx_room :
+  assert property (beat_hidx |-> hidx_buf_ready);
+  a_hrec_room :
+  assert property (beat_hrec |-> hrec_buf_ready);
+
+  // A drain empties the import buffers at once.
+  a_import_drain_clear :
+  assert property (drain |=> hidx_buf_count == 2'd0 && hrec_buf_count == 2'd0);
 
   // A landed beat never overwrites segments or entries not yet written.
   a_table_hold :

@@ -20,12 +20,17 @@ module vmd_dma_rd_chk (
     input logic        dl_fire,
     input logic [ 2:0] dl_client,
     input logic [ 7:0] dl_addr,
-    input logic [ 4:0] client_take
+    input logic        dl_err,
+    input logic [ 6:0] client_take,
+    input logic        err_valid
 );
 
-  localparam CLIENTS = 5;
+  localparam CLIENTS = 7;
   localparam CLIENT_LIST = 1;
+  localparam CLIENT_HIDX = 5;
+  localparam CLIENT_HREC = 6;
   localparam CLIENT_SLOTS = 4;
+  localparam HREC_SLOTS = 14;
   localparam NO_ERROR = 16;
 
   // ==========================================================================
@@ -51,10 +56,14 @@ module vmd_dma_rd_chk (
   logic [3:0] dl_slot;
   logic [3:0] dl_beat;
   logic       order_head_ok;
+  logic       dl_import;
+  logic       land_import;
 
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign dl_slot = dl_addr[7:4];
   assign dl_beat = dl_addr[3:0];
+  assign dl_import = dl_client == CLIENT_HIDX || dl_client == CLIENT_HREC;
+  assign land_import = owner[r_id_reg] == CLIENT_HIDX || owner[r_id_reg] == CLIENT_HREC;
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
@@ -130,6 +139,10 @@ module vmd_dma_rd_chk (
   a_slots_per_client :
   assert property (held[0] <= CLIENT_SLOTS && held[2] <= CLIENT_SLOTS &&
       held[3] <= CLIENT_SLOTS && held[4] <= CLIENT_SLOTS);
+  a_slots_import_index :
+  assert property (held[CLIENT_HIDX] <= CLIENT_SLOTS);
+  a_slots_import_records :
+  assert property (held[CLIENT_HREC] <= HREC_SLOTS);
   a_land_busy :
   assert property (land_hit |-> landed[r_id_reg] <= int'(last_beat[r_id_reg]));
 
@@ -137,8 +150,10 @@ module vmd_dma_rd_chk (
   // Delivery
   // ==========================================================================
 
-  // Beats leave each client's slots in address order, only once landed,
-  // never from the first errored beat on, and only when the client has room.
+  // Beats leave each client's slots in address order, only once landed and
+  // only when the client has room. Import beats go on past an error response
+  // and are marked from the first errored beat of their read on, beats of
+  // other clients stop there.
   a_deliver_order :
   assert property (dl_fire |-> order_head_ok);
   a_deliver_owner :
@@ -146,11 +161,17 @@ module vmd_dma_rd_chk (
   a_deliver_landed :
   assert property (dl_fire |-> landed[dl_slot] > int'(dl_beat));
   a_deliver_no_error :
-  assert property (dl_fire |-> int'(dl_beat) < first_error[dl_slot]);
+  assert property (dl_fire && !dl_import |-> int'(dl_beat) < first_error[dl_slot]);
+  a_deliver_error_mark :
+  assert property (dl_fire |-> dl_err == (dl_import && int'(dl_beat) >= first_error[dl_slot]));
   a_deliver_room :
   assert property (dl_fire |-> client_take[dl_client]);
   a_deliver_no_drain :
   assert property (drain |-> !dl_fire && !ar_push);
+
+  // An import read error is never reported.
+  a_import_error_quiet :
+  assert property (land_hit && r_err_reg && land_import |=> !err_valid);
 
   // ==========================================================================
   // Coverage
@@ -160,6 +181,12 @@ module vmd_dma_rd_chk (
   cover property (held[CLIENT_LIST] == 16);
   c_client_limit :
   cover property (held[0] == CLIENT_SLOTS || held[2] == CLIENT_SLOTS);
+  c_import_index_limit :
+  cover property (held[CLIENT_HIDX] == CLIENT_SLOTS);
+  c_import_records_limit :
+  cover property (held[CLIENT_HREC] == HREC_SLOTS);
+  c_import_error_beat :
+  cover property (dl_fire && dl_err);
   c_interleaved_landing :
   cover property (land_hit ##1 land_hit && r_id_reg != $past(r_id_reg));
 

@@ -397,6 +397,11 @@ class Bench:
         dut.sdata_valid.value = 0
         dut.sdata_data.value = 0
         dut.sdata_strb.value = 0
+        for prefix in ("hidx", "hrec"):
+            getattr(dut, prefix + "_req_valid").value = 0
+            getattr(dut, prefix + "_req_addr").value = 0
+            getattr(dut, prefix + "_req_beats").value = 0
+            getattr(dut, prefix + "_ready").value = 0
         dut.drain.value = 0
 
     async def start(self):

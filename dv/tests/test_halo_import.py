@@ -762,6 +762,18 @@ async def test_read_errors(dut):
     assert job.cause == model.CAUSE_INDEX and len(job.adds) == 63
     await bench.run_job(job)
 
+    # Errors from a beat to the end of its 1 KB read, as the DMA flags them
+    rec_addr = (0x21 << 32) + 3 * BEAT_BYTES
+    idx_addr = (0x11 << 32) + 9 * BEAT_BYTES
+    job = make_job(rng, count, atom_count=2000, idx_addr=idx_addr, rec_addr=rec_addr,
+                   idx_errors=range(5, 7), rec_errors=range(75, 77))
+    assert job.cause == model.CAUSE_AXI_READ and len(job.adds) == 150
+    await bench.run_job(job)
+    job = make_job(rng, count, atom_count=2000, idx_addr=idx_addr, rec_addr=rec_addr,
+                   idx_errors=range(7, 10), rec_errors=range(29, 45))
+    assert job.cause == model.CAUSE_AXI_READ and len(job.adds) == 58
+    await bench.run_job(job)
+
     # Error beats with real data instead of zeros
     job = make_job(rng, count, atom_count=2000, idx_errors={3}, error_data=True)
     await bench.run_job(job)

@@ -222,7 +222,10 @@ localparam RUN_SET_W       = 295;
 // ----------------------------------------------------------------------------
 // Gather grant to record at the pipeline input, and pipeline input to its
 // j contribution. The scheduler delays its issue metadata by GATHER_LAT.
+// GEOM_LAT runs from the geometry's inputs to its segment index, and the
+// force pipeline's stage plan adds the later sub-modules to reach PIPE_LAT.
 localparam GATHER_LAT      = 2;
+localparam GEOM_LAT        = 16;
 localparam PIPE_LAT        = 44;
 
 // ----------------------------------------------------------------------------

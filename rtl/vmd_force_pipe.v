@@ -73,10 +73,8 @@ module vmd_force_pipe (
   // Stage k holds what its registers captured k cycles after the input cycle.
   // Stage 1 registers the input together with its i register, selects the run
   // set and starts the difference. The stage constants follow from the
-  // latencies of the sub-modules. PIPE_LAT must equal VIRIAL_OUT + 1, or one
-  // of the control delay lines is left with no stage, which its checker
-  // refuses.
-  localparam GEOM_LAT = 16;
+  // latencies of the sub-modules, and the checker compares the sum with
+  // PIPE_LAT of the shared include.
   localparam LANE_LAT = 11;
   localparam TYPE_LAT = 5;
   localparam CHARGE_LAT = 2;
@@ -88,7 +86,6 @@ module vmd_force_pipe (
   localparam VIRIAL_LAT = 4;
   localparam ISUM_LAT = 2;
 
-  localparam LAT = PIPE_LAT;
   localparam GEOM_OUT = 1 + GEOM_LAT;
   localparam LANE_OUT = GEOM_OUT + LANE_LAT;
   localparam TYPE_IN = LANE_OUT - TYPE_LAT;
@@ -99,6 +96,7 @@ module vmd_force_pipe (
   localparam FORCE_OUT = SCALAR_OUT + FORCE_LAT;
   localparam JFORCE_OUT = SCALAR_OUT + JFORCE_LAT;
   localparam VIRIAL_OUT = FORCE_OUT + VIRIAL_LAT;
+  localparam LAT = VIRIAL_OUT + 1;
   localparam ISUM_IN = LAT - ISUM_LAT;
 
   localparam D_W = DIST_LIMIT_LOG2;

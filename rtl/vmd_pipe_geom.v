@@ -38,11 +38,10 @@ module vmd_pipe_geom (
   output wire [3*DIST_LIMIT_LOG2-1:0] distance;
   output wire [2:0] sign;
 
-  // Cycles of the b shift and the distance registers, then squares,
-  // r-squared sum, compares and index
+  // Cycles of the b shift and the distance registers. The squares,
+  // r-squared sum, compares and index take the rest of GEOM_LAT.
   localparam SHIFT_LAT = 7;
   localparam IMAGE_LAT = SHIFT_LAT + 2;
-  localparam GEOM_LAT = IMAGE_LAT + 7;
 
   localparam D_W = DIST_LIMIT_LOG2;
   localparam LZ_W = 6;

@@ -22,7 +22,6 @@ module vmd_pipe_geom_chk (
 
   `include "vmd_defs.vh"
 
-  localparam int GEOM_LAT = 16;
   localparam int D_W = DIST_LIMIT_LOG2;
   localparam int GEOM_W = 3 * D_W + 3;
   localparam int INDEX_W = 2 + SEG_IDX_W + HORNER_T_W;

@@ -42,7 +42,8 @@ module vmd_halo_import (
   // Local sizes
   // ==========================================================================
 
-  // Index buffer of 32 landed beats in the RAM, then two beats in flops
+  // Index buffer of 32 beats, landed in the RAM or moved on to two flop
+  // entries ahead of the word stage
   localparam IBUF_BEATS = 32;
   localparam IBUF_ADDR_W = 5;
   localparam IBUF_CNT_W = 6;
@@ -310,13 +311,14 @@ module vmd_halo_import (
       ({1'b0, idx_job_beats} <= idx_space_reg);
   assign idx_accept = idx_req_valid_reg && idx_req_ready;
 
-  // Space is taken at issue and given back as each beat leaves the RAM.
+  // Space is taken at issue and given back once the word stage has taken the
+  // last word of a beat, so the flop entries count against the 32 beats.
   always @(*) begin
     idx_space_next = idx_space_reg;
     if (idx_issue) begin
       idx_space_next = idx_space_next - {1'b0, idx_job_beats};
     end
-    if (ibuf_read) begin
+    if (ibeat_pop) begin
       idx_space_next = idx_space_next + 1'b1;
     end
   end

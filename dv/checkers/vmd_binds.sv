@@ -597,6 +597,7 @@ bind vmd_halo_import vmd_halo_import_chk u_vmd_halo_import_chk (
     .idx_space     (idx_space_reg),
     .ibuf_landed   (ibuf_landed_reg),
     .ibuf_read     (ibuf_read),
+    .ibeat_pop     (ibeat_pop),
     .stage_push    (ibuf_read_reg),
     .stage_in_ready(stage_in_ready),
     .word_valid    (word_valid_reg),

@@ -31,6 +31,7 @@ module vmd_halo_import_chk (
     idx_space,
     ibuf_landed,
     ibuf_read,
+    ibeat_pop,
     stage_push,
     stage_in_ready,
     word_valid,
@@ -71,6 +72,7 @@ module vmd_halo_import_chk (
   input logic [5:0] idx_space;
   input logic [5:0] ibuf_landed;
   input logic ibuf_read;
+  input logic ibeat_pop;
   input logic stage_push;
   input logic stage_in_ready;
   input logic word_valid;
@@ -148,7 +150,7 @@ module vmd_halo_import_chk (
       end
       idx_in_flight <= idx_in_flight + (idx_accept ? idx_beats : 0) - int'(idx_take);
       rec_in_flight <= rec_in_flight + (rec_accept ? rec_beats : 0) - int'(rec_take);
-      idx_held      <= idx_held + int'(idx_take) - int'(ibuf_read);
+      idx_held      <= idx_held + int'(idx_take) - int'(ibeat_pop);
       if (err_valid) stopped <= 1'b1;
     end
   end
@@ -217,7 +219,8 @@ module vmd_halo_import_chk (
   // Index buffer
   // ==========================================================================
 
-  // Beats requested or presented and not landed, and beats held, fit the RAM.
+  // Beats requested or presented and not landed, and beats not yet walked,
+  // fit the buffer.
   a_idx_reserved :
   assert property (idx_reserved <= IBUF_BEATS);
   a_idx_space :

@@ -26,9 +26,10 @@ elab_check = gatesyn lint --top $(1) --rules chip --no-latches --portable $(2)
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
-# Arguments: top, file list, parameters, output folder, kept units and 1 to
-# write the reference for the equivalence check. The other settings come from
-# the SYNTH_ variables of the Makefile.
+# Arguments: top, file list, parameters, output folder, kept units, 1 to
+# write the reference for the equivalence check, and modules kept with the
+# ports of their text. The other settings come from the SYNTH_ variables of
+# the Makefile.
 synth_run = mkdir -p $(4) && \
   SYNTH_TOP='$(1)' \
   SYNTH_FILELIST='$(abspath $(2))' \
@@ -36,6 +37,7 @@ synth_run = mkdir -p $(4) && \
   SYNTH_OUT='$(abspath $(4))' \
   SYNTH_UNITS='$(5)' \
   SYNTH_REFERENCE='$(6)' \
+  SYNTH_KEPT='$(7)' \
   SYNTH_DEFINES='$(SYNTH_DEFINES)' \
   SYNTH_LIBS='$(SYNTH_LIBS)' \
   SYNTH_LEFS='$(SYNTH_LEFS)' \
@@ -102,6 +104,17 @@ equiv_run = rm -rf $(4) && mkdir -p $(4)/in && \
     "log_file: equiv.log" > $(4)/job.yaml && \
   cd $(4) && eqcheck --config job.yaml > equiv.out 2>&1 || \
   { tail -n 3 equiv.out; exit 1; }
+
+# A netlist whose modules were kept with the ports of their text. Each module
+# is proved alone against its RTL, at the parameters of its instance, with the
+# kept modules below it as black boxes matched by instance name. Arguments:
+# top, file list, parameters, kept modules, netlist and work folder.
+equiv_parts_run = rm -rf $(6) && mkdir -p $(6) && \
+  $(PYTHON) $(abspath tools/equiv_parts.py) --top $(1) --file-list $(abspath $(2)) \
+    $(addprefix --param ,$(3)) --kept $(4) --netlist $(abspath $(5)) --work $(abspath $(6)) \
+    $(addprefix --define ,$(SYNTH_DEFINES)) $(addprefix --lib ,$(SYNTH_LIBS)) \
+    --budget $(EQUIV_BUDGET) > $(6)/parts.log 2>&1 || \
+  { tail -n 5 $(6)/parts.log; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation

@@ -24,6 +24,7 @@ set lefs       [setting SYNTH_LEFS {}]
 set dont_use   [setting SYNTH_DONT_USE {}]
 set sdc_file   [setting SYNTH_SDC]
 set units      [setting SYNTH_UNITS {}]
+set kept       [setting SYNTH_KEPT {}]
 set reset      [setting SYNTH_RESET {}]
 set threads    [setting SYNTH_THREADS 4]
 set out_dir    [setting SYNTH_OUT]
@@ -103,6 +104,13 @@ if {$reset ne ""} {
 }
 if {[llength $units] > 0} {
   set_keep_hierarchy {*}$units
+}
+
+# Modules kept with the ports of their text, so that each can be proved
+# alone against its RTL and its parent with the modules as black boxes.
+# Nothing crosses their borders, constants included.
+if {[llength $kept] > 0} {
+  set_keep_hierarchy -ports {*}$kept
 }
 set_thread_count $threads
 

@@ -289,11 +289,17 @@ PNR_UNITS     := vmd_force_pipe vmd_list_streamer vmd_scatter vmd_dma vmd_atom_s
                  vmd_desc_engine vmd_gather_sched large-vmd_gather_sched vmd_regs vmd_reduce
 PNR_JOBS      ?= 2
 
-# The force pipeline's proof took 58 minutes on a loaded machine
+# Budget of one proof, for a unit with kept modules that of each module
 EQUIV_BUDGET  ?= 5400
 
 PNR_PARAMS_vmd_scatter := NUM_PIPES=4 NUM_BANKS=4
 PNR_SIZE_vmd_scatter   := 4 banks
+
+# The force pipeline keeps its sub-modules, with the ports of their text,
+# through synthesis and layout, so that each is proved alone
+PNR_KEPT_vmd_force_pipe := vmd_pipe_geom vmd_kernel_lane vmd_kernel_lane_step vmd_pipe_kmul \
+                           vmd_pipe_force vmd_pipe_virial vmd_pipe_isum vmd_pipe_acc64 \
+                           vmd_pipe_lanesum vmd_pipe_delay vmd_type_table vmd_ram_1rw
 
 pnr_module = $(lastword $(subst -, ,$(1)))
 pnr_build  = $(if $(findstring -,$(1)),$(call unit_build,$(1)),small)
@@ -319,7 +325,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	echo "$(call pnr_size,$*)" > $(PNR_DIR)/$*/size.txt
 	start=$$(date +%s); \
 	status=0; \
-	( $(call synth_run,$(call pnr_module,$*),$(LIST_$(call pnr_build,$*)),$(call pnr_params,$*),$(PNR_DIR)/$*/synth,,1) && \
+	( $(call synth_run,$(call pnr_module,$*),$(LIST_$(call pnr_build,$*)),$(call pnr_params,$*),$(PNR_DIR)/$*/synth,,1,$(PNR_KEPT_$*)) && \
 	  VMD_LAYOUT=1 $(call layout_run,$(call pnr_module,$*),$(PNR_DIR)/$*/synth/netlist.v,$(SYNTH_SDC),$(PNR_DIR)/$*) ) \
 	  || status=1; \
 	echo "seconds $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$*/runtime.txt; \
@@ -330,7 +336,9 @@ equiv: $(addprefix equiv-,$(PNR_UNITS))
 $(addprefix equiv-,$(PNR_UNITS)): equiv-%:
 	start=$$(date +%s); \
 	status=0; \
-	( $(call equiv_run,$(call pnr_module,$*),$(PNR_DIR)/$*/synth,$(call pnr_routed,$*),$(PNR_DIR)/$*/equiv) ) || status=1; \
+	( $(if $(PNR_KEPT_$*),\
+	  $(call equiv_parts_run,$(call pnr_module,$*),$(LIST_$(call pnr_build,$*)),$(call pnr_params,$*),$(PNR_KEPT_$*),$(call pnr_routed,$*),$(PNR_DIR)/$*/equiv),\
+	  $(call equiv_run,$(call pnr_module,$*),$(PNR_DIR)/$*/synth,$(call pnr_routed,$*),$(PNR_DIR)/$*/equiv)) ) || status=1; \
 	echo "equivalence $* $$([ $$status = 0 ] && echo proved || echo failed) in $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 

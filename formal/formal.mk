@@ -17,7 +17,10 @@ FORMAL_RUNS := \
   vmd_gather_sched-bound_p4 \
   vmd_gather_sched-cover_p4 \
   vmd_accum_bank-prove \
-  vmd_accum_bank-cover
+  vmd_accum_bank-cover \
+  vmd_scatter-queue_b2 \
+  vmd_scatter-queue_b4 \
+  vmd_scatter-cover_b2
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 

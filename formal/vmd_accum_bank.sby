@@ -1,5 +1,6 @@
-# Accumulator bank combining proof on one watched row, by k-induction at
-# depth 6, at the real widths. The RAM is kept as an array.
+# Accumulator bank combining proof on one watched row, sums and overflow
+# flags, by k-induction at depth 6, at the real widths. The RAM is kept as an
+# array.
 
 [tasks]
 prove

@@ -123,6 +123,13 @@ module vmd_accum_bank_fv (
   logic [ACC_W-1:0] pending;
   logic [ACC_W-1:0] shadow_next;
 
+  // Watched updates of the last five cycles and whether each carried a flag
+  logic [  DEPTH:0] hist_hit_reg;
+  logic [  DEPTH:0] hist_flag_reg;
+  logic             upd_flagged;
+
+  assign upd_flagged = upd_data[ACC_W-1:SUMS_W] != '0;
+
   assign shadow_next = acc_add(shadow_reg, upd_data);
   assign watch_hit = upd_valid && upd_row == watch_row;
   assign watch_clear = (sweep_en && sweep_row == watch_row) ||
@@ -148,6 +155,8 @@ module vmd_accum_bank_fv (
 
       flight_valid_reg <= {flight_valid_reg[DEPTH-2:0], watch_hit};
     end
+    hist_hit_reg <= {hist_hit_reg[DEPTH-1:0], rst_n && watch_hit};
+    hist_flag_reg <= {hist_flag_reg[DEPTH-1:0], upd_flagged};
     flight_data_reg[0] <= upd_data;
     for (int k = 1; k < DEPTH; k++) flight_data_reg[k] <= flight_data_reg[k-1];
   end
@@ -186,6 +195,25 @@ module vmd_accum_bank_fv (
   cover property (@(posedge clk) rst_n && watch_hit && flight_valid_reg[3] && flight_valid_reg[2:0] == '0);
   c_forward_all :
   cover property (@(posedge clk) rst_n && watch_hit && flight_valid_reg == '1);
+  // A flagged update followed by a clean one to the same row, and the
+  // reverse, at every forwarding distance and one past it
+  for (genvar distance = 1; distance <= DEPTH + 1; distance++) begin : g_flag_order
+    logic between;
+
+    if (distance == 1) begin : g_next
+      assign between = 1'b0;
+    end else begin : g_later
+      assign between = hist_hit_reg[distance-2:0] != '0;
+    end
+
+    c_flag_then_clean :
+    cover property (@(posedge clk) rst_n && watch_hit && !upd_flagged && hist_hit_reg[distance-1] &&
+                    hist_flag_reg[distance-1] && !between);
+    c_clean_then_flag :
+    cover property (@(posedge clk) rst_n && watch_hit && upd_flagged && hist_hit_reg[distance-1] &&
+                    !hist_flag_reg[distance-1] && !between);
+  end
+
   c_overflow :
   cover property (@(posedge clk) rst_n && watch_hit && !shadow_reg[SUMS_W] && !upd_data[SUMS_W] &&
                   shadow_next[SUMS_W]);

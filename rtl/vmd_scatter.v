@@ -11,11 +11,16 @@ module vmd_scatter (
     itot_ready,
     itot_con,
     credit_return,
+    imp_valid,
+    imp_ready,
+    imp_con,
     sweep_start,
     sweep_busy,
     store_start,
+    store_first,
     store_count,
     store_clear,
+    store_trailer,
     store_busy,
     trailer,
     sdata_valid,
@@ -30,8 +35,10 @@ module vmd_scatter (
 
   `include "vmd_defs.vh"
 
-  localparam PIPE_IDX_W = (NUM_PIPES > 1) ? $clog2(NUM_PIPES) : 1;
+  localparam ARB_N = NUM_PIPES + 1;
+  localparam ARB_IDX_W = $clog2(ARB_N);
   localparam BANK_IDX_W = $clog2(NUM_BANKS);
+  localparam LAST_BANK = NUM_BANKS - 1;
   localparam PAIRS = NUM_BANKS / 2;
   localparam PAIR_IDX_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
   localparam BEAT_IDX_W = PAIR_IDX_W + ROW_W;
@@ -59,12 +66,24 @@ module vmd_scatter (
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [NUM_BANKS-1:0] credit_return;
 
+  // Import adds
+  input wire imp_valid;
+  output wire imp_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CON_W-1:0] imp_con;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Sweep and store
   input wire sweep_start;
   output wire sweep_busy;
   input wire store_start;
+  // Atom bits above the bank and row stay zero when MAX_ATOMS is below 2^14.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ATOM_W-1:0] store_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [ATOM_CNT_W-1:0] store_count;
   input wire store_clear;
+  input wire store_trailer;
   output wire store_busy;
   input wire [TRAILER_W-1:0] trailer;
   output wire sdata_valid;
@@ -84,8 +103,15 @@ module vmd_scatter (
   wire [      NUM_PIPES*UPD_W-1:0] held_entry;
   reg  [            NUM_PIPES-1:0] itot_taken;
 
+  // Import add hold
+  reg                              imp_held_valid_reg;
+  reg  [            NUM_BANKS-1:0] imp_held_bank_reg;
+  reg  [                UPD_W-1:0] imp_held_entry_reg;
+  wire                             imp_taken;
+
   // Per-bank signals, bank b at b*W
   wire [  NUM_BANKS*NUM_PIPES-1:0] bank_itot_grant;
+  wire [            NUM_BANKS-1:0] bank_imp_grant;
   wire [            NUM_BANKS-1:0] bank_queue_valid;
   wire [            NUM_BANKS-1:0] bank_upd_valid;
   wire [            NUM_BANKS-1:0] bank_idle;
@@ -93,10 +119,13 @@ module vmd_scatter (
   // Observed only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [  NUM_BANKS*NUM_PIPES-1:0] bank_itot_req;
+  wire [            NUM_BANKS-1:0] bank_imp_req;
   wire [            NUM_BANKS-1:0] bank_queue_push;
   wire [            NUM_BANKS-1:0] bank_queue_ready;
   wire [NUM_BANKS*QUEUE_CNT_W-1:0] bank_queue_count;
   wire [            NUM_BANKS-1:0] bank_upd_itot;
+  wire [            NUM_BANKS-1:0] bank_upd_imp;
+  wire [      NUM_BANKS*ROW_W-1:0] bank_store_row;
   wire                             out_fifo_ready;
   wire [            OUT_CNT_W-1:0] out_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -107,6 +136,7 @@ module vmd_scatter (
   reg                              store_busy_reg;
   reg                              store_clear_reg;
   reg                              store_odd_reg;
+  reg                              trailer_en_reg;
   reg  [           BEAT_IDX_W-1:0] last_beat_reg;
   reg  [           BEAT_IDX_W-1:0] issue_beat_reg;
   reg                              issue_done_reg;
@@ -114,14 +144,24 @@ module vmd_scatter (
   reg                              trailer_reg;
   reg  [            OUT_CNT_W-1:0] outstanding_reg;
 
+  // Next lower atom of the read-out: its bank one-hot and its row, and the
+  // row of the atom after it
+  reg  [            NUM_BANKS-1:0] seq_sel_reg;
+  reg  [                ROW_W-1:0] seq_low_row_reg;
+  reg  [                ROW_W-1:0] seq_up_row_reg;
+
   reg                              rd_valid_reg;
-  reg  [           BEAT_IDX_W-1:0] rd_beat_reg;
+  reg  [            NUM_BANKS-1:0] rd_sel_reg;
+  reg  [            NUM_BANKS-1:0] rd_low_sel_reg;
+  reg  [                ROW_W-1:0] rd_low_row_reg;
+  reg  [                ROW_W-1:0] rd_up_row_reg;
   reg                              rd_upper_reg;
   reg                              hold_valid_reg;
-  reg  [           PAIR_IDX_W-1:0] hold_pair_reg;
+  reg  [            NUM_BANKS-1:0] hold_low_sel_reg;
   reg                              hold_upper_reg;
   reg                              pick_valid_reg;
-  reg  [                PAIRS-1:0] pick_sel_reg;
+  reg  [            NUM_BANKS-1:0] pick_low_sel_reg;
+  reg  [            NUM_BANKS-1:0] pick_up_sel_reg;
   reg                              pick_upper_reg;
 
   // Sweep
@@ -172,6 +212,34 @@ module vmd_scatter (
   endgenerate
 
   // ==========================================================================
+  // Import hold
+  // ==========================================================================
+
+  // An import add waits here like a pipeline's i total and is one more
+  // requester of each bank's arbiter. It holds no scatter credit, so the
+  // engine keeps every run out of the scatter while imports are added.
+  wire [BANK_IDX_W-1:0] imp_bank = imp_con[CON_ATOM_LSB+:BANK_IDX_W];
+  wire                  imp_load = imp_valid && imp_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      imp_held_valid_reg <= 1'b0;
+    end else begin
+      imp_held_valid_reg <= imp_load || (imp_held_valid_reg && !imp_taken);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (imp_load) begin
+      imp_held_bank_reg  <= {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << imp_bank;
+      imp_held_entry_reg <= {imp_con[CON_FX_LSB+:ACC_W], imp_con[CON_ATOM_LSB+BANK_IDX_W+:ROW_W]};
+    end
+  end
+
+  assign imp_taken = |bank_imp_grant;
+  assign imp_ready = rst_n && (!imp_held_valid_reg || imp_taken);
+
+  // ==========================================================================
   // Banks
   // ==========================================================================
 
@@ -182,11 +250,10 @@ module vmd_scatter (
       // The scheduler grants a bank once per cycle and every pipeline has the
       // same latency, so at most one pipeline hits a bank in a cycle.
       localparam [BANK_IDX_W-1:0] BANK_ID = bank;
-      localparam integer PAIR_INDEX = bank / 2;
-      localparam integer UPPER = bank % 2;
 
       wire    [NUM_PIPES-1:0] j_hit;
       wire    [NUM_PIPES-1:0] itot_req;
+      wire                    imp_req;
       reg     [    UPD_W-1:0] j_entry;
       reg     [    UPD_W-1:0] itot_entry;
       integer                 hit_pipe;
@@ -196,6 +263,8 @@ module vmd_scatter (
         assign j_hit[pipe]    = j_valid[pipe] && (j_bank == BANK_ID);
         assign itot_req[pipe] = held_valid[pipe] && held_bank[pipe*NUM_BANKS+bank];
       end
+
+      assign imp_req = imp_held_valid_reg && imp_held_bank_reg[bank];
 
       always @(*) begin
         j_entry = {UPD_W{1'b0}};
@@ -231,30 +300,33 @@ module vmd_scatter (
       );
 
       // i-total arbiter
-      // Every granted i total is taken at once, ahead of the queue.
-      wire [ NUM_PIPES-1:0] itot_grant;
-      wire                  itot_take;
+      // Held i totals and the import add sit at the top. Every grant is taken
+      // at once, ahead of the queue.
+      wire [    ARB_N-1:0] arb_grant;
+      wire                 hold_take;
+      wire [NUM_PIPES-1:0] itot_grant = arb_grant[NUM_PIPES-1:0];
+      wire                 imp_grant = arb_grant[NUM_PIPES];
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [PIPE_IDX_W-1:0] itot_grant_idx;
+      wire [ARB_IDX_W-1:0] arb_grant_idx;
       /* verilator lint_on UNUSEDSIGNAL */
 
       vmd_rr_arb #(
-          .N    (NUM_PIPES),
-          .IDX_W(PIPE_IDX_W)
+          .N    (ARB_N),
+          .IDX_W(ARB_IDX_W)
       ) u_itot_arb (
           .clk        (clk),
           .rst_n      (rst_n),
-          .req        (itot_req),
-          .grant      (itot_grant),
-          .grant_idx  (itot_grant_idx),
-          .grant_valid(itot_take),
-          .accept     (itot_take)
+          .req        ({imp_req, itot_req}),
+          .grant      (arb_grant),
+          .grant_idx  (arb_grant_idx),
+          .grant_valid(hold_take),
+          .accept     (hold_take)
       );
 
       // The one-hot grant drives the select, which keeps the offset
       // arithmetic of an indexed select off this path.
       always @(*) begin
-        itot_entry = {UPD_W{1'b0}};
+        itot_entry = imp_grant ? imp_held_entry_reg : {UPD_W{1'b0}};
         for (hit_pipe = 0; hit_pipe < NUM_PIPES; hit_pipe = hit_pipe + 1) begin
           if (itot_grant[hit_pipe]) begin
             itot_entry = itot_entry | held_entry[hit_pipe*UPD_W+:UPD_W];
@@ -262,25 +334,29 @@ module vmd_scatter (
         end
       end
 
-      assign queue_pop = !itot_take;
+      assign queue_pop = !hold_take;
 
       // Update register
+      // Only a pipeline's i total returns a credit when it is written.
       reg             upd_valid_reg;
       reg             upd_itot_reg;
+      reg             upd_imp_reg;
       reg [UPD_W-1:0] upd_entry_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           upd_valid_reg <= 1'b0;
           upd_itot_reg  <= 1'b0;
+          upd_imp_reg   <= 1'b0;
         end else begin
-          upd_valid_reg <= itot_take || queue_valid;
-          upd_itot_reg  <= itot_take;
+          upd_valid_reg <= hold_take || queue_valid;
+          upd_itot_reg  <= hold_take && !imp_grant;
+          upd_imp_reg   <= imp_grant;
         end
       end
 
       always @(posedge clk) begin
-        if (itot_take) begin
+        if (hold_take) begin
           upd_entry_reg <= itot_entry;
         end else if (queue_valid) begin
           upd_entry_reg <= queue_head;
@@ -288,9 +364,11 @@ module vmd_scatter (
       end
 
       // Accumulator
-      wire pair_hit = (rd_beat_reg[PAIR_IDX_W-1:0] == PAIR_INDEX[PAIR_IDX_W-1:0]);
+      // The lower atom's bank reads its row, and the other bank its upper
+      // atom's row, which is one further when the pair wraps to bank 0.
+      wire [ROW_W-1:0] store_row = rd_low_sel_reg[bank] ? rd_low_row_reg : rd_up_row_reg;
 
-      assign bank_store_rd[bank] = rd_valid_reg && pair_hit && (UPPER == 0 || rd_upper_reg);
+      assign bank_store_rd[bank] = rd_sel_reg[bank];
 
       vmd_accum_bank u_accum (
           .clk           (clk),
@@ -301,7 +379,7 @@ module vmd_scatter (
           .upd_itot      (upd_itot_reg),
           .credit_return (credit_return[bank]),
           .store_rd_en   (bank_store_rd[bank]),
-          .store_rd_row  (rd_beat_reg[PAIR_IDX_W+:ROW_W]),
+          .store_rd_row  (store_row),
           .store_rd_clear(store_clear_reg),
           .store_rd_data (bank_store_data[bank*ACC_W+:ACC_W]),
           .sweep_en      (sweep_busy_reg),
@@ -311,11 +389,15 @@ module vmd_scatter (
 
       assign bank_itot_req[bank*NUM_PIPES+:NUM_PIPES]        = itot_req;
       assign bank_itot_grant[bank*NUM_PIPES+:NUM_PIPES]      = itot_grant;
+      assign bank_imp_req[bank]                              = imp_req;
+      assign bank_imp_grant[bank]                            = imp_grant;
       assign bank_queue_push[bank]                           = |j_hit;
       assign bank_queue_valid[bank]                          = queue_valid;
       assign bank_queue_count[bank*QUEUE_CNT_W+:QUEUE_CNT_W] = queue_count;
       assign bank_upd_valid[bank]                            = upd_valid_reg;
       assign bank_upd_itot[bank]                             = upd_itot_reg;
+      assign bank_upd_imp[bank]                              = upd_imp_reg;
+      assign bank_store_row[bank*ROW_W+:ROW_W]               = store_row;
     end
   endgenerate
 
@@ -355,13 +437,15 @@ module vmd_scatter (
   // Store sequencer
   // ==========================================================================
 
-  // Beat k holds atoms 2k and 2k+1, which sit in banks 2q and 2q+1 at the
-  // same row, so the beat index splits into the pair q and the row.
+  // Beat k holds atoms a = first + 2k and a + 1. Consecutive atoms sit in
+  // consecutive banks, so the lower bank one-hot turns by two each beat and
+  // the upper one is the lower turned by one.
   wire out_valid;
   wire out_ready;
   wire [OUT_W-1:0] out_data;
   wire out_pop = out_valid && out_ready;
   wire trailer_take = trailer_reg && sdata_ready;
+  wire records_end = out_pop && (beats_left_reg == {{BEAT_IDX_W{1'b0}}, 1'b1});
   wire [OUT_CNT_W-1:0] outstanding_left = outstanding_reg - {{(OUT_CNT_W - 1) {1'b0}}, out_pop};
   wire issue = store_busy_reg && !issue_done_reg && (outstanding_left < OUT_DEPTH[OUT_CNT_W-1:0]);
   wire count_odd = store_count[0];
@@ -369,6 +453,31 @@ module vmd_scatter (
   wire [BEAT_IDX_W-1:0] count_half = store_count[BEAT_IDX_W:1];
   wire [BEAT_IDX_W-1:0] count_last_beat = count_half - {{(BEAT_IDX_W - 1) {1'b0}}, !count_odd};
   wire [BEAT_IDX_W:0] count_beats = store_count[BEAT_IDX_W+1:1] + {{BEAT_IDX_W{1'b0}}, count_odd};
+
+  // First atom
+  wire [BANK_IDX_W-1:0] first_bank = store_first[BANK_IDX_W-1:0];
+  wire [ROW_W-1:0] first_row = store_first[BANK_IDX_W+:ROW_W];
+  wire first_wraps = (first_bank == LAST_BANK[BANK_IDX_W-1:0]);
+
+  // Bank one-hot of the atom step places further on
+  function [NUM_BANKS-1:0] turn(input [NUM_BANKS-1:0] sel, input integer step);
+    integer turn_bank;
+    begin
+      turn = {NUM_BANKS{1'b0}};
+      for (turn_bank = 0; turn_bank < NUM_BANKS; turn_bank = turn_bank + 1) begin
+        turn[(turn_bank+step)%NUM_BANKS] = sel[turn_bank];
+      end
+    end
+  endfunction
+
+  wire [NUM_BANKS-1:0] seq_up_sel = turn(seq_sel_reg, 1);
+  wire [NUM_BANKS-1:0] seq_next_sel = turn(seq_sel_reg, 2);
+  wire [NUM_BANKS-1:0] hold_up_sel = turn(hold_low_sel_reg, 1);
+
+  // A row advances when its atom is in one of the last two banks
+  wire low_row_step = seq_sel_reg[NUM_BANKS-1] || seq_sel_reg[NUM_BANKS-2];
+  wire up_row_step = seq_up_sel[NUM_BANKS-1] || seq_up_sel[NUM_BANKS-2];
+  wire issue_upper = !(store_odd_reg && issue_beat_reg == last_beat_reg);
 
   reg [OUT_CNT_W-1:0] outstanding_next;
 
@@ -379,42 +488,59 @@ module vmd_scatter (
     end
   end
 
+  // A zero count without the trailer has nothing to send, so the store does
+  // not start.
   always @(posedge clk) begin
     if (!rst_n) begin
       store_busy_reg  <= 1'b0;
       store_clear_reg <= 1'b0;
       store_odd_reg   <= 1'b0;
+      trailer_en_reg  <= 1'b0;
       last_beat_reg   <= {BEAT_IDX_W{1'b0}};
       issue_beat_reg  <= {BEAT_IDX_W{1'b0}};
       issue_done_reg  <= 1'b0;
       beats_left_reg  <= {(BEAT_IDX_W + 1) {1'b0}};
       trailer_reg     <= 1'b0;
       outstanding_reg <= {OUT_CNT_W{1'b0}};
+      seq_sel_reg     <= {NUM_BANKS{1'b0}};
+      seq_low_row_reg <= {ROW_W{1'b0}};
+      seq_up_row_reg  <= {ROW_W{1'b0}};
     end else begin
       outstanding_reg <= outstanding_next;
 
       if (!store_busy_reg) begin
         if (store_start) begin
-          store_busy_reg  <= 1'b1;
+          store_busy_reg  <= store_trailer || !count_zero;
           store_clear_reg <= store_clear;
           store_odd_reg   <= count_odd;
+          trailer_en_reg  <= store_trailer;
           last_beat_reg   <= count_last_beat;
           issue_beat_reg  <= {BEAT_IDX_W{1'b0}};
           issue_done_reg  <= count_zero;
           beats_left_reg  <= count_beats;
-          trailer_reg     <= count_zero;
+          trailer_reg     <= count_zero && store_trailer;
+          seq_sel_reg     <= {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << first_bank;
+          seq_low_row_reg <= first_row;
+          seq_up_row_reg  <= first_row + {{(ROW_W - 1) {1'b0}}, first_wraps};
         end
       end else begin
         if (issue) begin
-          issue_beat_reg <= issue_beat_reg + 1'b1;
+          issue_beat_reg  <= issue_beat_reg + 1'b1;
+          seq_sel_reg     <= seq_next_sel;
+          seq_low_row_reg <= seq_low_row_reg + {{(ROW_W - 1) {1'b0}}, low_row_step};
+          seq_up_row_reg  <= seq_up_row_reg + {{(ROW_W - 1) {1'b0}}, up_row_step};
           if (issue_beat_reg == last_beat_reg) begin
             issue_done_reg <= 1'b1;
           end
         end
         if (out_pop) begin
           beats_left_reg <= beats_left_reg - 1'b1;
-          if (beats_left_reg == {{BEAT_IDX_W{1'b0}}, 1'b1}) begin
+        end
+        if (records_end) begin
+          if (trailer_en_reg) begin
             trailer_reg <= 1'b1;
+          end else begin
+            store_busy_reg <= 1'b0;
           end
         end
         if (trailer_take) begin
@@ -429,49 +555,50 @@ module vmd_scatter (
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_valid_reg   <= 1'b0;
+      rd_sel_reg     <= {NUM_BANKS{1'b0}};
       hold_valid_reg <= 1'b0;
       pick_valid_reg <= 1'b0;
     end else begin
-      rd_valid_reg   <= issue;
+      rd_valid_reg <= issue;
+      rd_sel_reg     <= issue ? (seq_sel_reg | (seq_up_sel & {NUM_BANKS{issue_upper}})) :
+          {NUM_BANKS{1'b0}};
       hold_valid_reg <= rd_valid_reg;
       pick_valid_reg <= hold_valid_reg;
     end
   end
 
-  integer sel_pair;
-
   always @(posedge clk) begin
     if (issue) begin
-      rd_beat_reg  <= issue_beat_reg;
-      rd_upper_reg <= !(store_odd_reg && issue_beat_reg == last_beat_reg);
+      rd_low_sel_reg <= seq_sel_reg;
+      rd_low_row_reg <= seq_low_row_reg;
+      rd_up_row_reg  <= seq_up_row_reg;
+      rd_upper_reg   <= issue_upper;
     end
     if (rd_valid_reg) begin
-      hold_pair_reg  <= rd_beat_reg[PAIR_IDX_W-1:0];
-      hold_upper_reg <= rd_upper_reg;
+      hold_low_sel_reg <= rd_low_sel_reg;
+      hold_upper_reg   <= rd_upper_reg;
     end
     if (hold_valid_reg) begin
-      for (sel_pair = 0; sel_pair < PAIRS; sel_pair = sel_pair + 1) begin
-        pick_sel_reg[sel_pair] <= (hold_pair_reg == sel_pair[PAIR_IDX_W-1:0]);
-      end
-      pick_upper_reg <= hold_upper_reg;
+      pick_low_sel_reg <= hold_low_sel_reg;
+      pick_up_sel_reg  <= hold_up_sel & {NUM_BANKS{hold_upper_reg}};
+      pick_upper_reg   <= hold_upper_reg;
     end
   end
 
-  integer             pair;
+  integer             pick_bank;
   reg     [ACC_W-1:0] pick_lower;
   reg     [ACC_W-1:0] pick_upper;
 
   always @(*) begin
     pick_lower = {ACC_W{1'b0}};
     pick_upper = {ACC_W{1'b0}};
-    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
-      if (pick_sel_reg[pair]) begin
-        pick_lower = pick_lower | bank_store_data[2*pair*ACC_W+:ACC_W];
-        pick_upper = pick_upper | bank_store_data[(2*pair+1)*ACC_W+:ACC_W];
+    for (pick_bank = 0; pick_bank < NUM_BANKS; pick_bank = pick_bank + 1) begin
+      if (pick_low_sel_reg[pick_bank]) begin
+        pick_lower = pick_lower | bank_store_data[pick_bank*ACC_W+:ACC_W];
       end
-    end
-    if (!pick_upper_reg) begin
-      pick_upper = {ACC_W{1'b0}};
+      if (pick_up_sel_reg[pick_bank]) begin
+        pick_upper = pick_upper | bank_store_data[pick_bank*ACC_W+:ACC_W];
+      end
     end
   end
 
@@ -527,7 +654,7 @@ module vmd_scatter (
   // Idle
   // ==========================================================================
 
-  assign scatter_idle = !store_busy_reg && !sweep_busy_reg && !(|held_valid) && !(|bank_queue_valid) &&
-      !(|bank_upd_valid) && (&bank_idle);
+  assign scatter_idle = !store_busy_reg && !sweep_busy_reg && !(|held_valid) && !imp_held_valid_reg &&
+      !(|bank_queue_valid) && !(|bank_upd_valid) && (&bank_idle);
 
 endmodule

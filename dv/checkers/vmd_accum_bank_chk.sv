@@ -226,6 +226,22 @@ module vmd_accum_bank_chk (
     c_same_row :
     cover property (upd_valid && $past(upd_valid, distance) && upd_row == $past(upd_row, distance));
   end
+  // Overflow flags through combining: a flagged update and a clean one to
+  // the same row, in both orders, at every forwarding distance and one past it
+  for (genvar distance = 1; distance <= WRITE_LAT + 1; distance++) begin : g_flag_order
+    c_flag_then_clean :
+    cover property (upd_valid && upd_data[FLAGS_LSB+:COMPONENTS] == '0 && $past(
+        upd_valid && upd_data[FLAGS_LSB+:COMPONENTS] != '0, distance
+    ) && upd_row == $past(
+        upd_row, distance
+    ));
+    c_clean_then_flag :
+    cover property (upd_valid && upd_data[FLAGS_LSB+:COMPONENTS] != '0 && $past(
+        upd_valid && upd_data[FLAGS_LSB+:COMPONENTS] == '0, distance
+    ) && upd_row == $past(
+        upd_row, distance
+    ));
+  end
   c_row_every_cycle :
   cover property ((upd_valid && $past(upd_valid) && upd_row == $past(upd_row)) [* 8]);
   c_wrap :

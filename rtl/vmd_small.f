@@ -13,6 +13,7 @@ vmd_kernel_lane.v
 vmd_force_pipe.v
 vmd_accum_bank.v
 vmd_scatter.v
+vmd_halo_import.v
 vmd_reduce.v
 vmd_dma_rd.v
 vmd_dma_clients.v

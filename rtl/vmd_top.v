@@ -216,6 +216,22 @@ module vmd_top (
   wire [                     ADDR_W-1:0] store_req_addr;
   wire [                JOB_BEATS_W-1:0] store_req_beats;
   wire                                   store_done;
+  wire                                   hidx_req_valid;
+  wire                                   hidx_req_ready;
+  wire [                     ADDR_W-1:0] hidx_req_addr;
+  wire [                JOB_BEATS_W-1:0] hidx_req_beats;
+  wire                                   hidx_valid;
+  wire                                   hidx_ready;
+  wire [                     BEAT_W-1:0] hidx_data;
+  wire                                   hidx_err;
+  wire                                   hrec_req_valid;
+  wire                                   hrec_req_ready;
+  wire [                     ADDR_W-1:0] hrec_req_addr;
+  wire [                JOB_BEATS_W-1:0] hrec_req_beats;
+  wire                                   hrec_valid;
+  wire                                   hrec_ready;
+  wire [                     BEAT_W-1:0] hrec_data;
+  wire                                   hrec_err;
   wire                                   drain;
   wire                                   dma_idle;
   wire                                   dma_wr_idle;
@@ -285,7 +301,9 @@ module vmd_top (
   wire                                   sweep_start;
   wire                                   sweep_busy;
   wire                                   store_start;
+  wire [                     ATOM_W-1:0] store_first;
   wire [                 ATOM_CNT_W-1:0] store_count;
+  wire                                   store_trailer;
   wire                                   store_clear;
   wire                                   store_busy;
   wire                                   scatter_idle;
@@ -293,6 +311,19 @@ module vmd_top (
   wire                                   sdata_ready;
   wire [                     BEAT_W-1:0] sdata_data;
   wire [                     STRB_W-1:0] sdata_strb;
+
+  // Halo import
+  wire                                   imp_start;
+  wire [             IMPORT_COUNT_W-1:0] imp_count;
+  wire [                     ADDR_W-1:0] imp_rec_addr;
+  wire [                     ADDR_W-1:0] imp_idx_addr;
+  wire                                   imp_done;
+  wire                                   imp_err_valid;
+  wire [                    CAUSE_W-1:0] imp_err_cause;
+  wire                                   imp_idle;
+  wire                                   imp_valid;
+  wire                                   imp_ready;
+  wire [                      CON_W-1:0] imp_con;
 
   // Reduction
   wire [         NUM_PIPES*ENERGY_W-1:0] part_energy;
@@ -480,6 +511,16 @@ module vmd_top (
       .tag_issue_done   (tag_issue_done),
       .run_set0         (run_set0),
       .run_set1         (run_set1),
+      .imp_start        (imp_start),
+      .imp_count        (imp_count),
+      .imp_rec_addr     (imp_rec_addr),
+      .imp_idx_addr     (imp_idx_addr),
+      .imp_done         (imp_done),
+      .imp_err_valid    (imp_err_valid),
+      .imp_err_cause    (imp_err_cause),
+      .imp_idle         (imp_idle),
+      .store_first      (store_first),
+      .store_trailer    (store_trailer),
       .sweep_start      (sweep_start),
       .sweep_busy       (sweep_busy),
       .store_start      (store_start),
@@ -585,6 +626,22 @@ module vmd_top (
       .sdata_ready     (sdata_ready),
       .sdata_data      (sdata_data),
       .sdata_strb      (sdata_strb),
+      .hidx_req_valid  (hidx_req_valid),
+      .hidx_req_ready  (hidx_req_ready),
+      .hidx_req_addr   (hidx_req_addr),
+      .hidx_req_beats  (hidx_req_beats),
+      .hidx_valid      (hidx_valid),
+      .hidx_ready      (hidx_ready),
+      .hidx_data       (hidx_data),
+      .hidx_err        (hidx_err),
+      .hrec_req_valid  (hrec_req_valid),
+      .hrec_req_ready  (hrec_req_ready),
+      .hrec_req_addr   (hrec_req_addr),
+      .hrec_req_beats  (hrec_req_beats),
+      .hrec_valid      (hrec_valid),
+      .hrec_ready      (hrec_ready),
+      .hrec_data       (hrec_data),
+      .hrec_err        (hrec_err),
       .drain           (drain),
       .dma_idle        (dma_idle),
       .dma_wr_idle     (dma_wr_idle),
@@ -711,6 +768,43 @@ module vmd_top (
   endgenerate
 
   // ==========================================================================
+  // Halo import
+  // ==========================================================================
+  vmd_halo_import u_halo_import (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .drain        (drain),
+      .start        (imp_start),
+      .count        (imp_count),
+      .rec_addr     (imp_rec_addr),
+      .idx_addr     (imp_idx_addr),
+      .atom_count   (atom_count),
+      .idx_req_valid(hidx_req_valid),
+      .idx_req_ready(hidx_req_ready),
+      .idx_req_addr (hidx_req_addr),
+      .idx_req_beats(hidx_req_beats),
+      .idx_valid    (hidx_valid),
+      .idx_ready    (hidx_ready),
+      .idx_data     (hidx_data),
+      .idx_err      (hidx_err),
+      .rec_req_valid(hrec_req_valid),
+      .rec_req_ready(hrec_req_ready),
+      .rec_req_addr (hrec_req_addr),
+      .rec_req_beats(hrec_req_beats),
+      .rec_valid    (hrec_valid),
+      .rec_ready    (hrec_ready),
+      .rec_data     (hrec_data),
+      .rec_err      (hrec_err),
+      .add_valid    (imp_valid),
+      .add_ready    (imp_ready),
+      .add_con      (imp_con),
+      .done         (imp_done),
+      .err_valid    (imp_err_valid),
+      .err_cause    (imp_err_cause),
+      .idle         (imp_idle)
+  );
+
+  // ==========================================================================
   // Scatter and accumulation
   // ==========================================================================
   vmd_scatter #(
@@ -725,10 +819,15 @@ module vmd_top (
       .itot_ready   (itot_ready),
       .itot_con     (itot_con),
       .credit_return(credit_return),
+      .imp_valid    (imp_valid),
+      .imp_ready    (imp_ready),
+      .imp_con      (imp_con),
       .sweep_start  (sweep_start),
       .sweep_busy   (sweep_busy),
       .store_start  (store_start),
+      .store_first  (store_first),
       .store_count  (store_count),
+      .store_trailer(store_trailer),
       .store_clear  (store_clear),
       .store_busy   (store_busy),
       .trailer      (trailer),

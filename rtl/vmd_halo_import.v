@@ -164,6 +164,7 @@ module vmd_halo_import (
   wire [         JOB_W-1:0] idx_off_sum;
   wire                      idx_issue;
   wire                      idx_accept;
+  wire [    IDX_LEFT_W-1:0] idx_beats_total;
 
   // Record job issue
   reg  [    BLOCK_HI_W-1:0] rec_hi_reg;
@@ -182,6 +183,7 @@ module vmd_halo_import (
   wire [         JOB_W-1:0] rec_job_beats;
   wire [         JOB_W-1:0] rec_off_sum;
   wire                      rec_issue;
+  wire [    REC_LEFT_W-1:0] rec_beats_total;
 
   // Index buffer
   reg  [   IBUF_ADDR_W-1:0] ibuf_wr_ptr_reg;
@@ -310,6 +312,8 @@ module vmd_halo_import (
   assign idx_issue = running && !idx_req_valid_reg && (idx_left_reg != 0) &&
       ({1'b0, idx_job_beats} <= idx_space_reg);
   assign idx_accept = idx_req_valid_reg && idx_req_ready;
+  assign idx_beats_total = count[IMPORT_COUNT_W-1:WORD_IDX_W] +
+      {{(IDX_LEFT_W - 1) {1'b0}}, |count[WORD_IDX_W-1:0]};
 
   // Space is taken at issue and given back once the word stage has taken the
   // last word of a beat, so the flop entries count against the 32 beats.
@@ -329,7 +333,7 @@ module vmd_halo_import (
       idx_space_reg     <= IBUF_BEATS[IBUF_CNT_W-1:0];
       idx_req_valid_reg <= 1'b0;
     end else if (begin_job) begin
-      idx_left_reg  <= count[IMPORT_COUNT_W-1:WORD_IDX_W] + {{(IDX_LEFT_W - 1) {1'b0}}, |count[WORD_IDX_W-1:0]};
+      idx_left_reg  <= idx_beats_total;
       idx_space_reg <= IBUF_BEATS[IBUF_CNT_W-1:0];
     end else begin
       idx_space_reg <= idx_space_next;
@@ -376,6 +380,7 @@ module vmd_halo_import (
   assign rec_job_beats = rec_room_short ? rec_room_reg[JOB_W-1:0] : rec_left_cap;
   assign rec_off_sum = {1'b0, rec_off_reg} + rec_job_beats;
   assign rec_issue = running && !rec_req_valid_reg && (rec_left_reg != 0) && (rec_room_reg != 0);
+  assign rec_beats_total = count[IMPORT_COUNT_W-1:1] + {{(REC_LEFT_W - 1) {1'b0}}, count[0]};
 
   always @(*) begin
     rec_room_next = rec_room_reg;
@@ -395,7 +400,7 @@ module vmd_halo_import (
       rec_room_reg      <= {REC_LEFT_W{1'b0}};
       rec_req_valid_reg <= 1'b0;
     end else if (begin_job) begin
-      rec_left_reg <= count[IMPORT_COUNT_W-1:1] + {{(REC_LEFT_W - 1) {1'b0}}, count[0]};
+      rec_left_reg <= rec_beats_total;
       rec_room_reg <= {REC_LEFT_W{1'b0}};
     end else begin
       rec_room_reg <= rec_room_next;

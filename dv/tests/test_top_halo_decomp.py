@@ -166,7 +166,7 @@ async def decomposed_step(env, atoms, seed, shape, grid, label, whole_on_block=F
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def halo_decomp_two_regions(dut):
-    """A reduced water box in two regions gives the whole box's forces, energy and virial."""
+    """A reduced water box in two regions gives the forces, energy and virial of the whole box."""
     env = await vmd_env.make_env(dut, backpressure=0)
     await decomposed_step(env, CI_ATOMS, CI_SEED, "ortho", TWO_REGIONS, "two regions, reduced box")
 

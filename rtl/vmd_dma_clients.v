@@ -171,13 +171,21 @@ module vmd_dma_clients (
   // ==========================================================================
 
   wire                     live = rst_n && !drain;
-  wire                     beat_desc = beat_valid && beat_client == CLIENT_DESC && !drain;
-  wire                     beat_list = beat_valid && beat_client == CLIENT_LIST && !drain;
+  // Beats arriving, and taken unless a drain drops them. The take signals
+  // read the arrivals without the drain, which stops delivery by itself.
+  wire                     arrive_desc = beat_valid && beat_client == CLIENT_DESC;
+  wire                     arrive_list = beat_valid && beat_client == CLIENT_LIST;
+  wire                     arrive_table = beat_valid && beat_client == CLIENT_TABLE;
+  wire                     arrive_type = beat_valid && beat_client == CLIENT_TYPE;
+  wire                     arrive_hidx = beat_valid && beat_client == CLIENT_HIDX;
+  wire                     arrive_hrec = beat_valid && beat_client == CLIENT_HREC;
+  wire                     beat_desc = arrive_desc && !drain;
+  wire                     beat_list = arrive_list && !drain;
   wire                     beat_atom = beat_valid && beat_client == CLIENT_ATOM && !drain;
-  wire                     beat_table = beat_valid && beat_client == CLIENT_TABLE && !drain;
-  wire                     beat_type = beat_valid && beat_client == CLIENT_TYPE && !drain;
-  wire                     beat_hidx = beat_valid && beat_client == CLIENT_HIDX && !drain;
-  wire                     beat_hrec = beat_valid && beat_client == CLIENT_HREC && !drain;
+  wire                     beat_table = arrive_table && !drain;
+  wire                     beat_type = arrive_type && !drain;
+  wire                     beat_hidx = arrive_hidx && !drain;
+  wire                     beat_hrec = arrive_hrec && !drain;
 
   // Stream buffers
   wire                     desc_buf_valid;
@@ -283,9 +291,9 @@ module vmd_dma_clients (
   assign list_valid = list_buf_valid && live;
 
   assign client_take[CLIENT_DESC] =
-      ({1'b0, desc_buf_count} + {{BUF_CNT_W{1'b0}}, beat_desc}) < DESC_DEPTH;
+      ({1'b0, desc_buf_count} + {{BUF_CNT_W{1'b0}}, arrive_desc}) < DESC_DEPTH;
   assign client_take[CLIENT_LIST] =
-      ({1'b0, list_buf_count} + {{BUF_CNT_W{1'b0}}, beat_list}) < LIST_DEPTH;
+      ({1'b0, list_buf_count} + {{BUF_CNT_W{1'b0}}, arrive_list}) < LIST_DEPTH;
 
   // ==========================================================================
   // Import buffers
@@ -333,9 +341,9 @@ module vmd_dma_clients (
   assign hrec_err = hrec_buf_data[BEAT_W];
 
   assign client_take[CLIENT_HIDX] =
-      ({1'b0, hidx_buf_count} + {{BUF_CNT_W{1'b0}}, beat_hidx}) < IMPORT_DEPTH;
+      ({1'b0, hidx_buf_count} + {{BUF_CNT_W{1'b0}}, arrive_hidx}) < IMPORT_DEPTH;
   assign client_take[CLIENT_HREC] =
-      ({1'b0, hrec_buf_count} + {{BUF_CNT_W{1'b0}}, beat_hrec}) < IMPORT_DEPTH;
+      ({1'b0, hrec_buf_count} + {{BUF_CNT_W{1'b0}}, arrive_hrec}) < IMPORT_DEPTH;
 
   // ==========================================================================
   // Atom loader
@@ -416,7 +424,7 @@ module vmd_dma_clients (
 
   // A beat is read only when the held one will be written out by the time
   // the new one lands, and never two in a row.
-  assign client_take[CLIENT_TABLE] = !beat_table && (table_hold_reg <= HOLD_TAKE_MAX);
+  assign client_take[CLIENT_TABLE] = !arrive_table && (table_hold_reg <= HOLD_TAKE_MAX);
   assign table_write = (table_hold_reg != 2'd0);
 
   always @(posedge clk) begin
@@ -474,7 +482,7 @@ module vmd_dma_clients (
     {(JOB_BEATS_W - TYPE_IDX_W + 2) {1'b0}}, type_beats
   };
 
-  assign client_take[CLIENT_TYPE] = !beat_type && (type_hold_reg <= HOLD_TAKE_MAX);
+  assign client_take[CLIENT_TYPE] = !arrive_type && (type_hold_reg <= HOLD_TAKE_MAX);
   assign type_write = (type_hold_reg != {TYPE_HOLD_W{1'b0}});
   assign type_fill = (type_left_reg >= TYPES_PER_BEAT) ? TYPES_PER_BEAT[TYPE_HOLD_W-1:0] :
       type_left_reg[TYPE_HOLD_W-1:0];

@@ -165,6 +165,7 @@ module vmd_dma_rd (
   reg  [        SLOT_IDX_W-1:0] free_slot;
   wire [           CLIENTS-1:0] ar_grant;
   wire [          CLIENT_W-1:0] ar_client;
+  wire                          ar_any;
   wire                          ar_push;
   wire                          ar_push_ready;
   reg  [            ADDR_W-1:0] ar_push_addr;
@@ -181,6 +182,7 @@ module vmd_dma_rd (
   reg  [           CLIENTS-1:0] dl_want;
   wire [           CLIENTS-1:0] dl_grant;
   wire [          CLIENT_W-1:0] dl_client;
+  wire                          dl_any;
   wire                          dl_fire;
   reg  [       LAND_ADDR_W-1:0] dl_addr;
   reg                           dl_err;
@@ -281,7 +283,7 @@ module vmd_dma_rd (
       end else begin
         below_limit[c] = client_cnt_reg[c] < CLIENT_SLOTS[CLIENT_CNT_W-1:0];
       end
-      ar_want[c] = job_active_reg[c] && any_free && ar_push_ready && !drain &&
+      ar_want[c] = job_active_reg[c] && any_free && ar_push_ready &&
           (c == CLIENT_LIST || below_limit[c]);
     end
   end
@@ -295,9 +297,13 @@ module vmd_dma_rd (
       .req        (ar_want),
       .grant      (ar_grant),
       .grant_idx  (ar_client),
-      .grant_valid(ar_push),
+      .grant_valid(ar_any),
       .accept     (ar_push)
   );
+
+  // Drain stops a grant after the arbiter, off the request path, because it
+  // arrives late in the cycle. The pointer holds, as with no request.
+  assign ar_push = ar_any && !drain;
 
   always @(*) begin
     ar_push_addr = {ADDR_W{1'b0}};
@@ -499,11 +505,11 @@ module vmd_dma_rd (
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (drain),
-          .in_valid (ar_grant[g]),
+          .in_valid (ar_push && ar_grant[g]),
           .in_ready (order_push_ready),
           .in_data  (free_slot),
           .out_valid(order_valid[g]),
-          .out_ready(dl_grant[g] && head_last[g]),
+          .out_ready(dl_fire && dl_grant[g] && head_last[g]),
           .out_data (order_head[g*SLOT_IDX_W+:SLOT_IDX_W]),
           .count    (order_count)
       );
@@ -515,7 +521,7 @@ module vmd_dma_rd (
       head_slot[c]   = order_head[c*SLOT_IDX_W+:SLOT_IDX_W];
       head_rd_cnt[c] = slot_rd_cnt_reg[head_slot[c]];
       head_last[c]   = (head_rd_cnt[c] == slot_last_reg[head_slot[c]]);
-      dl_want[c]     = order_valid[c] && slot_avail[head_slot[c]] && client_take[c] && !drain;
+      dl_want[c]     = order_valid[c] && slot_avail[head_slot[c]] && client_take[c];
     end
   end
 
@@ -537,9 +543,12 @@ module vmd_dma_rd (
       .req        (dl_want),
       .grant      (dl_grant),
       .grant_idx  (dl_client),
-      .grant_valid(dl_fire),
+      .grant_valid(dl_any),
       .accept     (dl_fire)
   );
+
+  // Drain stops delivery after the arbiter, as for the address grant
+  assign dl_fire = dl_any && !drain;
 
   always @(*) begin
     dl_addr = {LAND_ADDR_W{1'b0}};

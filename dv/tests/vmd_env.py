@@ -134,7 +134,7 @@ class LatencyAxiRamRead(AxiRamRead):
             fields = (known(ar.arlock), known(ar.arcache), known(ar.arprot), known(ar.arqos))
             env.expect(fields == (0, 0b0011, 0, 0), "read lock, cache, prot, qos %s" % (fields,))
             env.expect(len(self.pending) < MAX_READS, "more than 16 reads outstanding")
-            latency = env.rng.randint(*env.read_latency)
+            latency = env.rng.randint(*env.latency_at(address))
             self.pending.append(ReadBurst(arid, address, length, env.cycle + latency))
             env.read_bursts += 1
             env.read_log.append((address, length))
@@ -292,6 +292,7 @@ class VmdEnv:
         self.rng = random.Random(self.seed)
         self.log = logging.getLogger("cocotb.vmd_env")
         self.read_latency = read_latency
+        self.read_latency_ranges = []
         self.violations = []
         self.read_errors = []
         self.write_errors = []
@@ -349,6 +350,17 @@ class VmdEnv:
             if low < address + BEAT_BYTES and address < high:
                 return resp
         return RESP_OKAY
+
+    def latency_at(self, address):
+        """Read latency range of a burst: that of the first range holding it, else the default."""
+        for low, high, latency in self.read_latency_ranges:
+            if low <= address < high:
+                return latency
+        return self.read_latency
+
+    def set_read_latency(self, low, high, latency):
+        """Read latency (minimum, maximum) in cycles for bursts starting in [low, high)."""
+        self.read_latency_ranges.append((low, high, tuple(latency)))
 
     def inject_read_error(self, low, high, resp=RESP_SLVERR):
         self.read_errors.append((low, high, resp))
@@ -548,6 +560,10 @@ class VmdEnv:
         count = self.cfg["capacity"] if atom_count is None else atom_count
         self.allowed_writes.append((address, address + scenario.store_size(count)))
 
+    def allow_writes(self, address, nbytes):
+        """A region the block may write, such as an export region."""
+        self.allowed_writes.append((address, address + nbytes))
+
     def prepare_store(self, address, atom_count):
         self.ram.write(address, bytes([CANARY]) * scenario.store_size(atom_count))
         self.allow_store(address, atom_count)
@@ -634,7 +650,7 @@ class VmdEnv:
             low = address + (strobe & -strobe).bit_length() - 1
             high = address + strobe.bit_length()
             self.expect(any(a <= low and high <= b for a, b in self.allowed_writes),
-                        "write outside every STORE_FORCES region at 0x%x" % address)
+                        "write outside every allowed region at 0x%x" % address)
 
     async def finish(self):
         self.check_write_regions()

@@ -781,7 +781,7 @@ async def test_step(dut):
 
 BAD_DESCRIPTORS = [
     ("opcode 0", image.descriptor(0x00)),
-    ("opcode 7", image.descriptor(0x07, address=0x1000)),
+    ("opcode 9", image.descriptor(0x09, address=0x1000)),
     ("opcode 0xFF", image.descriptor(0xFF)),
     ("reserved bit 12", image.descriptor(image.OP_FENCE, extra=1 << 12)),
     ("reserved bit 23", image.descriptor(image.OP_LOAD_ATOMS, count=10, address=ATOMS, extra=1 << 23)),

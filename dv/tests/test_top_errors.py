@@ -68,7 +68,7 @@ async def decode_errors(dut):
     await load(env, box, buffers)
 
     cases = [
-        (image.descriptor(0x07), model.CAUSE_BAD_OPCODE),
+        (image.descriptor(0x09), model.CAUSE_BAD_OPCODE),
         (image.descriptor(0x00), model.CAUSE_BAD_OPCODE),
         (image.descriptor(0xFF, irq=True), model.CAUSE_BAD_OPCODE),
         (image.Descriptor(image.fence(True).word | (1 << image.CLEAR_BIT)), model.CAUSE_RESERVED),

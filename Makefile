@@ -118,7 +118,7 @@ $(addprefix run-,$(TEST_NAMES)): run-%: $(VENV_STAMP)
 	export GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)"; \
 	cd $(TEST_DIR)/$*; \
 	status=0; \
-	timeout --kill-after=10 $(TEST_TIMEOUT) \
+	timeout --kill-after=10 $$(( $(TEST_TIMEOUT) * $(or $(TIMEOUT_SCALE_$*),1) )) \
 	  $(call sim_cocotb,$(call test_top,$*),$(call test_sources,$*),$(SEED),$(call test_start,$*)) \
 	  > sim.log 2>&1 || status=$$?; \
 	echo $$status > status

@@ -112,6 +112,6 @@ $(addprefix coverage-run-,$(TEST_NAMES)): coverage-run-%:
 	export GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)"; \
 	cd $(COVERAGE_DIR)/$*; \
 	status=0; \
-	timeout --kill-after=10 $(TEST_TIMEOUT) $$model/obj/Vtop $(call coverage_start,$*) \
+	timeout --kill-after=10 $$(( $(TEST_TIMEOUT) * $(or $(TIMEOUT_SCALE_$*),1) )) $$model/obj/Vtop $(call coverage_start,$*) \
 	  > sim.log 2>&1 || status=$$?; \
 	echo $$status > status

@@ -12,6 +12,8 @@
 # checkers are compiled into every module, and rtl is on the include path.
 # START_<name> := random starts the module from a random state drawn from SEED
 # instead of from unknown values.
+# TIMEOUT_SCALE_<name> := N gives the module N times the time limit of the
+# others.
 
 # name                 toplevel             build  sources
 TEST_prim_fifo             := tb_prim_fifo      unit   dv/tests/hdl/tb_prim_fifo.v rtl/vmd_fifo.v
@@ -61,3 +63,11 @@ START_desc_engine          := random
 START_regs                 := random
 TEST_list_streamer_large   := tb_list_streamer_large unit dv/tests/hdl/tb_list_streamer_large.v rtl/vmd_list_streamer.v rtl/vmd_list_streamer_parse.v rtl/vmd_list_streamer_deal.v rtl/vmd_jfifo.v rtl/vmd_fifo.v
 START_list_streamer_large  := random
+TEST_halo_import           := vmd_halo_import   unit   rtl/vmd_halo_import.v rtl/vmd_fifo.v rtl/vmd_ram_1r1w.v
+START_halo_import          := random
+TEST_dma_import            := vmd_dma           unit   rtl/vmd_dma.v rtl/vmd_dma_rd.v rtl/vmd_dma_clients.v rtl/vmd_dma_wr.v rtl/vmd_fifo.v rtl/vmd_rr_arb.v rtl/vmd_ram_1r1w.v
+START_dma_import           := random
+TEST_top_halo              := vmd_top           small
+TEST_top_halo_decomp       := vmd_top           small
+TEST_top_halo_decomp_large := vmd_top           large
+TIMEOUT_SCALE_top_halo_decomp_large := 2

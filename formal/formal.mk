@@ -18,6 +18,7 @@ FORMAL_RUNS := \
   vmd_gather_sched-cover_p4 \
   vmd_accum_bank-prove \
   vmd_accum_bank-cover \
+  vmd_desc_engine-prove \
   vmd_scatter-queue_b2 \
   vmd_scatter-queue_b4 \
   vmd_scatter-cover_b2

@@ -41,3 +41,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_dma_rd.v" -match "*'order_count'*"
 // The load flag stays set until a load ends, also through a drain, and only
 // the bound checker reads it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_desc_engine.v" -match "*'load_active'*"
+// The import flag is read only by the bound checker and the proof of the
+// import's exclusion.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_desc_engine.v" -match "*'import_active'*"

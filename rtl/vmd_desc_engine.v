@@ -90,6 +90,16 @@ module vmd_desc_engine (
     tag_issue_done,
     run_set0,
     run_set1,
+    imp_start,
+    imp_count,
+    imp_rec_addr,
+    imp_idx_addr,
+    imp_done,
+    imp_err_valid,
+    imp_err_cause,
+    imp_idle,
+    store_first,
+    store_trailer,
     sweep_start,
     sweep_busy,
     store_start,
@@ -118,7 +128,7 @@ module vmd_desc_engine (
 
   localparam QCNT_W = 4;
   localparam QPTR_W = 3;
-  localparam KIND_W = 3;
+  localparam KIND_W = 4;
   localparam RANK_W = 3;
   localparam DMA_CLIENT_W = 3;
   localparam LOADED_W = 23;
@@ -223,6 +233,17 @@ module vmd_desc_engine (
   output wire [RUN_SET_W-1:0] run_set0;
   output wire [RUN_SET_W-1:0] run_set1;
 
+  output wire imp_start;
+  output wire [IMPORT_COUNT_W-1:0] imp_count;
+  output wire [ADDR_W-1:0] imp_rec_addr;
+  output wire [ADDR_W-1:0] imp_idx_addr;
+  input wire imp_done;
+  input wire imp_err_valid;
+  input wire [CAUSE_W-1:0] imp_err_cause;
+  input wire imp_idle;
+  output wire [ATOM_W-1:0] store_first;
+  output wire store_trailer;
+
   output wire sweep_start;
   input wire sweep_busy;
   output wire store_start;
@@ -251,6 +272,7 @@ module vmd_desc_engine (
   wire [DESC_NPAIRS_W-1:0] head_npairs;
   wire [      CAUSE_W-1:0] head_cause;
   wire [   RING_IDX_W-1:0] head_index;
+  wire [       ADDR_W-1:0] head_idx_addr;
 
   // List cursor and runs in flight
   wire [       KIND_W-1:0] list_kind;
@@ -270,7 +292,8 @@ module vmd_desc_engine (
   wire [   LIST_TAG_W-1:0] run_seq1;
 
   // Load and store jobs
-  wire                     loading;
+  wire                     cursor_hold;
+  wire                     import_active;
   wire                     load_active;
   wire                     job_done;
   wire                     atoms_loaded;
@@ -350,12 +373,14 @@ module vmd_desc_engine (
       .head_cause       (head_cause),
       .head_index       (head_index),
       .list_offset      (list_offset),
+      .list_req_valid   (list_req_valid),
       .inflight         (inflight),
       .issued           (issued),
       .run_done         (run_done),
       .start_tag        (start_tag),
       .job_done         (job_done),
       .atoms_loaded     (atoms_loaded),
+      .atom_count       (atom_count),
       .not_loaded_run   (not_loaded_run),
       .stream_idle      (stream_idle),
       .sched_idle       (sched_idle),
@@ -363,6 +388,7 @@ module vmd_desc_engine (
       .reduce_busy      (reduce_busy),
       .dma_idle         (dma_idle),
       .dma_wr_idle      (dma_wr_idle),
+      .imp_idle         (imp_idle),
       .tag_busy         (tag_busy),
       .sweep_busy       (sweep_busy),
       .new_wins         (new_wins),
@@ -418,7 +444,7 @@ module vmd_desc_engine (
       .abort         (abort_take),
       .drain         (drain),
       .drain_end     (drain_end),
-      .cursor_enable (running && !err_pending && !loading),
+      .cursor_enable (running && !err_pending && !cursor_hold),
       .queue_count   (queue_count),
       .list_kind     (list_kind),
       .list_cause    (list_cause),
@@ -462,8 +488,10 @@ module vmd_desc_engine (
       .head_kind       (head_kind),
       .head_clear      (head_clear),
       .head_arg        (head_arg),
-      .head_count      (head_count[ATOM_CNT_W-1:0]),
+      .head_count      (head_count[IMPORT_COUNT_W-1:0]),
       .head_addr       (head_addr),
+      .head_first      (head_npairs[ATOM_W-1:0]),
+      .head_idx_addr   (head_idx_addr),
       .needed_slots    (needed_slots),
       .aload_req_valid (aload_req_valid),
       .aload_req_ready (aload_req_ready),
@@ -486,13 +514,22 @@ module vmd_desc_engine (
       .store_req_beats (store_req_beats),
       .store_done      (store_done),
       .store_start     (store_start),
+      .store_first     (store_first),
       .store_count     (store_count),
       .store_clear     (store_clear),
+      .store_trailer   (store_trailer),
       .store_busy      (store_busy),
       .reduce_collect  (reduce_collect),
       .reduce_clear    (reduce_clear),
       .reduce_busy     (reduce_busy),
-      .loading         (loading),
+      .imp_start       (imp_start),
+      .imp_count       (imp_count),
+      .imp_rec_addr    (imp_rec_addr),
+      .imp_idx_addr    (imp_idx_addr),
+      .imp_done        (imp_done),
+      .scatter_idle    (scatter_idle),
+      .cursor_hold     (cursor_hold),
+      .import_active   (import_active),
       .load_active     (load_active),
       .job_done        (job_done),
       .atoms_loaded    (atoms_loaded),
@@ -514,6 +551,8 @@ module vmd_desc_engine (
       .list_err_valid(list_err_valid),
       .list_err_cause(list_err_cause),
       .list_err_tag  (list_err_tag),
+      .imp_err_valid (imp_err_valid),
+      .imp_err_cause (imp_err_cause),
       .err_live      (err_live),
       .running       (running),
       .head_starting (head_starting),
@@ -584,6 +623,7 @@ module vmd_desc_engine (
       .head_npairs     (head_npairs),
       .head_cause      (head_cause),
       .head_index      (head_index),
+      .head_idx_addr   (head_idx_addr),
       .list_kind       (list_kind),
       .list_cause      (list_cause),
       .list_addr       (list_addr),

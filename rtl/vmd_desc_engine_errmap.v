@@ -10,6 +10,8 @@ module vmd_desc_engine_errmap (
     list_err_valid,
     list_err_cause,
     list_err_tag,
+    imp_err_valid,
+    imp_err_cause,
     err_live,
     running,
     head_starting,
@@ -61,6 +63,8 @@ module vmd_desc_engine_errmap (
   input wire list_err_valid;
   input wire [CAUSE_W-1:0] list_err_cause;
   input wire list_err_tag;
+  input wire imp_err_valid;
+  input wire [CAUSE_W-1:0] imp_err_cause;
   input wire err_live;
   input wire running;
   input wire head_starting;
@@ -164,6 +168,10 @@ module vmd_desc_engine_errmap (
   // error is dropped.
   wire dma_now = dma_hit && !dma_mark;
 
+  // An import stops at its first failing position. Like a store's write
+  // error it belongs to the descriptor executing alone.
+  wire imp_hit = imp_err_valid && err_live;
+
   assign mark_valid  = dma_hit && dma_mark && running;
   assign mark_offset = queue_pos[QPTR_W-1:0];
 
@@ -183,6 +191,12 @@ module vmd_desc_engine_errmap (
       new_tag   = list_err_tag;
     end else if (dma_now) begin
       new_err = 1'b1;
+    end else if (imp_hit) begin
+      new_err   = 1'b1;
+      new_cause = imp_err_cause;
+      new_rank  = RANK_OLDER;
+      new_index = exec_index;
+      new_tag   = 1'b0;
     end
   end
 

@@ -40,6 +40,7 @@ module vmd_desc_engine_fetch (
     head_npairs,
     head_cause,
     head_index,
+    head_idx_addr,
     list_kind,
     list_cause,
     list_addr,
@@ -57,7 +58,7 @@ module vmd_desc_engine_fetch (
   localparam QDEPTH = 8;
   localparam QPTR_W = 3;
   localparam QCNT_W = 4;
-  localparam KIND_W = 3;
+  localparam KIND_W = 4;
   localparam LIST_BEATS_W = JOB_BEATS_W;
   localparam WORDS_W = DESC_COUNT_W + 2;
   localparam ADDR_HI_W = ADDR_W - BEAT_BYTES_LOG2;
@@ -76,7 +77,8 @@ module vmd_desc_engine_fetch (
   localparam E_BEATS_LSB = E_NPAIRS_LSB + DESC_NPAIRS_W;
   localparam E_CAUSE_LSB = E_BEATS_LSB + LIST_BEATS_W;
   localparam E_INDEX_LSB = E_CAUSE_LSB + CAUSE_W;
-  localparam ENTRY_W = E_INDEX_LSB + RING_IDX_W;
+  localparam E_IDX_ADDR_LSB = E_INDEX_LSB + RING_IDX_W;
+  localparam ENTRY_W = E_IDX_ADDR_LSB + ADDR_HI_W;
 
   // Fetch states
   localparam FS_IDLE = 3'd0;
@@ -121,6 +123,7 @@ module vmd_desc_engine_fetch (
   output wire [DESC_NPAIRS_W-1:0] head_npairs;
   output wire [CAUSE_W-1:0] head_cause;
   output wire [RING_IDX_W-1:0] head_index;
+  output wire [ADDR_W-1:0] head_idx_addr;
   output wire [KIND_W-1:0] list_kind;
   output wire [CAUSE_W-1:0] list_cause;
   output wire [ADDR_W-1:0] list_addr;
@@ -318,6 +321,7 @@ module vmd_desc_engine_fetch (
   reg [ 2*DESC_COUNT_W-1:0] d1_count_reg;
   reg [    2*ADDR_HI_W-1:0] d1_addr_reg;
   reg [2*DESC_NPAIRS_W-1:0] d1_npairs_reg;
+  reg [    2*ADDR_HI_W-1:0] d1_idx_addr_reg;
   reg [      2*CAUSE_W-1:0] d1_cause_reg;
   reg [      2*WORDS_W-1:0] d1_words_reg;
 
@@ -330,6 +334,7 @@ module vmd_desc_engine_fetch (
       wire [DESC_COUNT_W-1:0] count = desc[DESC_COUNT_LSB+:DESC_COUNT_W];
       wire [ADDR_W-1:0] addr = desc[DESC_ADDR_LSB+:ADDR_W];
       wire [DESC_NPAIRS_W-1:0] npairs = desc[DESC_NPAIRS_LSB+:DESC_NPAIRS_W];
+      wire [ADDR_W-1:0] idx_addr = desc[DESC_INDEX_LSB+:ADDR_W];
 
       wire is_atoms = (opcode == OP_LOAD_ATOMS);
       wire is_table = (opcode == OP_LOAD_TABLE);
@@ -337,24 +342,32 @@ module vmd_desc_engine_fetch (
       wire is_run = (opcode == OP_RUN_PAIRS);
       wire is_store = (opcode == OP_STORE_FORCES);
       wire is_fence = (opcode == OP_FENCE);
-      wire known = is_atoms || is_table || is_types || is_run || is_store || is_fence;
+      wire is_export = (opcode == OP_EXPORT_FORCES);
+      wire is_import = (opcode == OP_IMPORT_FORCES);
+      wire known = is_atoms || is_table || is_types || is_run || is_store || is_fence ||
+          is_export || is_import;
 
-      // Bits reserved for every opcode, then fields the opcode does not use
-      wire reserved_common = (|desc[15:12]) || (|desc[31:23]) || (|desc[DESC_W-1:160]);
+      // Bits reserved for every opcode, then fields the opcode does not use.
+      // The npairs field carries first for an export.
+      wire reserved_common = (|desc[15:12]) || (|desc[31:23]) ||
+          (|desc[DESC_INDEX_LSB-1:DESC_FIRST_LSB+DESC_FIRST_W]);
       wire reserved = reserved_common ||
           (desc[DESC_IRQ_BIT] && !is_fence) ||
-          (desc[DESC_CLEAR_BIT] && !is_store) ||
+          (desc[DESC_CLEAR_BIT] && !(is_store || is_export)) ||
           ((desc[DESC_ENERGY_BIT] || desc[DESC_VIRIAL_BIT]) && !is_run) ||
           ((|arg) && !(is_table || is_types)) ||
-          ((|count) && !(is_atoms || is_run)) ||
+          ((|count) && !(is_atoms || is_run || is_export || is_import)) ||
           ((|addr) && is_fence) ||
-          ((|npairs) && !is_run);
-      wire misaligned = !is_fence && (|addr[BEAT_BYTES_LOG2-1:0]);
+          ((|npairs) && !(is_run || is_export)) ||
+          ((|idx_addr) && !is_import);
+      wire misaligned = (!is_fence && (|addr[BEAT_BYTES_LOG2-1:0])) ||
+          (is_import && (|idx_addr[BEAT_BYTES_LOG2-1:0]));
       wire atoms_over = (count > MAX_ATOMS) || (count == 0);
       wire slot_over = (arg >= SLOTS);
       wire types_over = (arg > TYPES_MAX) || (arg == 0);
+      wire import_over = (count > IMPORT_COUNT_MAX) || (count == 0);
       wire out_of_range = (is_atoms && atoms_over) || (is_table && slot_over) ||
-          (is_types && types_over);
+          (is_types && types_over) || (is_export && count == 0) || (is_import && import_over);
 
       wire [CAUSE_W-1:0] cause = !known ? CAUSE_BAD_OPCODE :
           reserved ? CAUSE_RESERVED :
@@ -382,6 +395,7 @@ module vmd_desc_engine_fetch (
           d1_count_reg[lane*DESC_COUNT_W+:DESC_COUNT_W] <= count;
           d1_addr_reg[lane*ADDR_HI_W+:ADDR_HI_W] <= addr[ADDR_W-1:BEAT_BYTES_LOG2];
           d1_npairs_reg[lane*DESC_NPAIRS_W+:DESC_NPAIRS_W] <= npairs;
+          d1_idx_addr_reg[lane*ADDR_HI_W+:ADDR_HI_W] <= idx_addr[ADDR_W-1:BEAT_BYTES_LOG2];
           d1_cause_reg[lane*CAUSE_W+:CAUSE_W] <= inject ? CAUSE_AXI_READ : cause;
           d1_words_reg[lane*WORDS_W+:WORDS_W] <= {1'b0, count, 1'b0} + {2'b00, npairs};
         end
@@ -411,6 +425,7 @@ module vmd_desc_engine_fetch (
         cause2 = CAUSE_RANGE;
       end
       push_entry[k*ENTRY_W+:ENTRY_W] = {
+        d1_idx_addr_reg[k*ADDR_HI_W+:ADDR_HI_W],
         d1_index_reg[k*RING_IDX_W+:RING_IDX_W],
         cause2,
         beats,
@@ -480,6 +495,7 @@ module vmd_desc_engine_fetch (
   assign head_npairs = head[E_NPAIRS_LSB+:DESC_NPAIRS_W];
   assign head_cause  = head[E_CAUSE_LSB+:CAUSE_W];
   assign head_index  = head[E_INDEX_LSB+:RING_IDX_W];
+  assign head_idx_addr = {head[E_IDX_ADDR_LSB+:ADDR_HI_W], {BEAT_BYTES_LOG2{1'b0}}};
   assign list_kind   = entry_reg[cursor_ptr][E_KIND_LSB+:KIND_W];
   assign list_cause  = entry_reg[cursor_ptr][E_CAUSE_LSB+:CAUSE_W];
   assign list_addr   = {entry_reg[cursor_ptr][E_ADDR_LSB+:ADDR_HI_W], {BEAT_BYTES_LOG2{1'b0}}};

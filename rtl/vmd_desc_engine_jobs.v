@@ -14,6 +14,8 @@ module vmd_desc_engine_jobs (
     head_arg,
     head_count,
     head_addr,
+    head_first,
+    head_idx_addr,
     needed_slots,
     aload_req_valid,
     aload_req_ready,
@@ -36,13 +38,22 @@ module vmd_desc_engine_jobs (
     store_req_beats,
     store_done,
     store_start,
+    store_first,
     store_count,
     store_clear,
+    store_trailer,
     store_busy,
     reduce_collect,
     reduce_clear,
     reduce_busy,
-    loading,
+    imp_start,
+    imp_count,
+    imp_rec_addr,
+    imp_idx_addr,
+    imp_done,
+    scatter_idle,
+    cursor_hold,
+    import_active,
     load_active,
     job_done,
     atoms_loaded,
@@ -58,7 +69,7 @@ module vmd_desc_engine_jobs (
   // Local sizes, codes and states
   // ==========================================================================
 
-  localparam KIND_W = 3;
+  localparam KIND_W = 4;
   localparam GUARD_W = 2;
   localparam LOADED_W = 23;
 
@@ -66,6 +77,8 @@ module vmd_desc_engine_jobs (
   localparam [KIND_W-1:0] KIND_TABLE = OP_LOAD_TABLE[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_TYPES = OP_LOAD_TYPES[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_STORE = OP_STORE_FORCES[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_EXPORT = OP_EXPORT_FORCES[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_IMPORT = OP_IMPORT_FORCES[KIND_W-1:0];
 
   localparam JS_IDLE = 3'd0;
   localparam JS_LOAD_REQ = 3'd1;
@@ -73,6 +86,7 @@ module vmd_desc_engine_jobs (
   localparam JS_COLLECT = 3'd3;
   localparam JS_STORE_REQ = 3'd4;
   localparam JS_STORE_WAIT = 3'd5;
+  localparam JS_IMPORT = 3'd6;
 
   input wire clk;
   input wire rst_n;
@@ -85,8 +99,10 @@ module vmd_desc_engine_jobs (
   input wire [KIND_W-1:0] head_kind;
   input wire head_clear;
   input wire [DESC_ARG_W-1:0] head_arg;
-  input wire [ATOM_CNT_W-1:0] head_count;
+  input wire [IMPORT_COUNT_W-1:0] head_count;
   input wire [ADDR_W-1:0] head_addr;
+  input wire [ATOM_W-1:0] head_first;
+  input wire [ADDR_W-1:0] head_idx_addr;
   input wire [SLOTS-1:0] needed_slots;
 
   output wire aload_req_valid;
@@ -111,14 +127,24 @@ module vmd_desc_engine_jobs (
   input wire store_done;
 
   output wire store_start;
+  output wire [ATOM_W-1:0] store_first;
   output wire [ATOM_CNT_W-1:0] store_count;
   output wire store_clear;
+  output wire store_trailer;
   input wire store_busy;
   output wire reduce_collect;
   output wire reduce_clear;
   input wire reduce_busy;
 
-  output wire loading;
+  output wire imp_start;
+  output wire [IMPORT_COUNT_W-1:0] imp_count;
+  output wire [ADDR_W-1:0] imp_rec_addr;
+  output wire [ADDR_W-1:0] imp_idx_addr;
+  input wire imp_done;
+  input wire scatter_idle;
+
+  output wire cursor_hold;
+  output wire import_active;
   output wire load_active;
   output wire job_done;
   output wire atoms_loaded;
@@ -152,12 +178,21 @@ module vmd_desc_engine_jobs (
   reg store_valid_reg;
   reg [ADDR_W-1:0] store_addr_reg;
   reg [JOB_BEATS_W-1:0] store_beats_reg;
+  reg [ATOM_W-1:0] store_first_reg;
   reg [ATOM_CNT_W-1:0] store_count_reg;
   reg store_clear_reg;
+  reg store_trailer_reg;
   reg store_done_reg;
   reg store_start_reg;
   reg collect_reg;
   reg reduce_clear_reg;
+
+  // Import job
+  reg imp_start_reg;
+  reg [IMPORT_COUNT_W-1:0] imp_count_reg;
+  reg [ADDR_W-1:0] imp_rec_addr_reg;
+  reg [ADDR_W-1:0] imp_idx_addr_reg;
+  reg imp_done_reg;
 
   wire is_load = (head_kind == KIND_ATOMS) || (head_kind == KIND_TABLE) ||
       (head_kind == KIND_TYPES);
@@ -165,9 +200,11 @@ module vmd_desc_engine_jobs (
       tload_req_ready && load_kind_reg == KIND_TABLE ||
       yload_req_ready && load_kind_reg == KIND_TYPES;
 
-  // The sequence holds while draining, and the drain end drops the job
+  // The sequence holds while draining, and the drain end drops the job. An
+  // import is done once its last add has left the scatter unit.
   assign job_done = !drain && ((jstate_reg == JS_LOAD_WAIT && load_done_reg) ||
-      (jstate_reg == JS_STORE_WAIT && store_done_reg && !store_busy));
+      (jstate_reg == JS_STORE_WAIT && store_done_reg && !store_busy) ||
+      (jstate_reg == JS_IMPORT && imp_done_reg && scatter_idle));
 
   // ==========================================================================
   // Sequence
@@ -175,30 +212,36 @@ module vmd_desc_engine_jobs (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      jstate_reg       <= JS_IDLE;
-      guard_reg        <= {GUARD_W{1'b0}};
-      atoms_loaded_reg <= 1'b0;
-      types_loaded_reg <= 1'b0;
-      ntypes_reg       <= {NTYPES_W{1'b0}};
-      slots_loaded_reg <= {SLOTS{1'b0}};
-      atom_count_reg   <= {ATOM_CNT_W{1'b0}};
-      load_active_reg  <= 1'b0;
-      load_kind_reg    <= {KIND_W{1'b0}};
-      load_slot_reg    <= {SLOT_W{1'b0}};
-      load_ntypes_reg  <= {NTYPES_W{1'b0}};
-      load_done_reg    <= 1'b0;
-      load_valid_reg   <= 1'b0;
-      store_valid_reg  <= 1'b0;
-      store_count_reg  <= {ATOM_CNT_W{1'b0}};
-      store_clear_reg  <= 1'b0;
-      store_done_reg   <= 1'b0;
-      store_start_reg  <= 1'b0;
-      collect_reg      <= 1'b0;
-      reduce_clear_reg <= 1'b0;
+      jstate_reg        <= JS_IDLE;
+      guard_reg         <= {GUARD_W{1'b0}};
+      atoms_loaded_reg  <= 1'b0;
+      types_loaded_reg  <= 1'b0;
+      ntypes_reg        <= {NTYPES_W{1'b0}};
+      slots_loaded_reg  <= {SLOTS{1'b0}};
+      atom_count_reg    <= {ATOM_CNT_W{1'b0}};
+      load_active_reg   <= 1'b0;
+      load_kind_reg     <= {KIND_W{1'b0}};
+      load_slot_reg     <= {SLOT_W{1'b0}};
+      load_ntypes_reg   <= {NTYPES_W{1'b0}};
+      load_done_reg     <= 1'b0;
+      load_valid_reg    <= 1'b0;
+      store_valid_reg   <= 1'b0;
+      store_first_reg   <= {ATOM_W{1'b0}};
+      store_count_reg   <= {ATOM_CNT_W{1'b0}};
+      store_clear_reg   <= 1'b0;
+      store_trailer_reg <= 1'b0;
+      store_done_reg    <= 1'b0;
+      store_start_reg   <= 1'b0;
+      collect_reg       <= 1'b0;
+      reduce_clear_reg  <= 1'b0;
+      imp_start_reg     <= 1'b0;
+      imp_done_reg      <= 1'b0;
     end else begin
       store_start_reg <= 1'b0;
       collect_reg <= 1'b0;
-      reduce_clear_reg <= clear_all || (job_done && jstate_reg == JS_STORE_WAIT && store_clear_reg);
+      imp_start_reg <= 1'b0;
+      reduce_clear_reg <= clear_all ||
+          (job_done && jstate_reg == JS_STORE_WAIT && store_clear_reg && store_trailer_reg);
       guard_reg <= (guard_reg != {GUARD_W{1'b0}}) ? guard_reg - 1'b1 : guard_reg;
 
       // Load completion, also while draining
@@ -223,6 +266,9 @@ module vmd_desc_engine_jobs (
       if (store_done) begin
         store_done_reg <= 1'b1;
       end
+      if (imp_done) begin
+        imp_done_reg <= 1'b1;
+      end
 
       // A load or store starts with the descriptor taken from the head
       if (start && is_load) begin
@@ -235,7 +281,7 @@ module vmd_desc_engine_jobs (
         load_ntypes_reg <= head_arg[NTYPES_W-1:0];
         if (head_kind == KIND_ATOMS) begin
           atoms_loaded_reg <= 1'b0;
-          atom_count_reg   <= head_count;
+          atom_count_reg   <= head_count[ATOM_CNT_W-1:0];
         end else if (head_kind == KIND_TABLE) begin
           slots_loaded_reg[head_arg[SLOT_W-1:0]] <= 1'b0;
         end else begin
@@ -245,14 +291,41 @@ module vmd_desc_engine_jobs (
       end
       if (start && head_kind == KIND_STORE) begin
         store_addr_reg <= head_addr;
+        store_first_reg <= {ATOM_W{1'b0}};
         store_count_reg <= atom_count_reg;
         store_clear_reg <= head_clear;
+        store_trailer_reg <= 1'b1;
         store_beats_reg <= {{(JOB_BEATS_W - ATOM_CNT_W) {1'b0}}, (atom_count_reg + 1'b1) >> 1} +
             {{(JOB_BEATS_W - 1) {1'b0}}, 1'b1};
         collect_reg <= 1'b1;
         guard_reg <= 2'd2;
         store_done_reg <= 1'b0;
         jstate_reg <= JS_COLLECT;
+      end
+
+      // An export reads a range of records with no trailer, and it collects
+      // and clears no energy or virial, so it passes the collect wait at once.
+      if (start && head_kind == KIND_EXPORT) begin
+        store_addr_reg <= head_addr;
+        store_first_reg <= head_first;
+        store_count_reg <= head_count[ATOM_CNT_W-1:0];
+        store_clear_reg <= head_clear;
+        store_trailer_reg <= 1'b0;
+        store_beats_reg <= {
+          {(JOB_BEATS_W - ATOM_CNT_W) {1'b0}}, (head_count[ATOM_CNT_W-1:0] + 1'b1) >> 1
+        };
+        guard_reg <= {GUARD_W{1'b0}};
+        store_done_reg <= 1'b0;
+        jstate_reg <= JS_COLLECT;
+      end
+
+      if (start && head_kind == KIND_IMPORT) begin
+        imp_start_reg    <= 1'b1;
+        imp_count_reg    <= head_count;
+        imp_rec_addr_reg <= head_addr;
+        imp_idx_addr_reg <= head_idx_addr;
+        imp_done_reg     <= 1'b0;
+        jstate_reg       <= JS_IMPORT;
       end
 
       if (!drain) begin
@@ -317,12 +390,23 @@ module vmd_desc_engine_jobs (
   assign store_req_beats = store_beats_reg;
 
   assign store_start = store_start_reg;
+  assign store_first = store_first_reg;
   assign store_count = store_count_reg;
   assign store_clear = store_clear_reg;
+  assign store_trailer = store_trailer_reg;
   assign reduce_collect = collect_reg;
   assign reduce_clear = reduce_clear_reg;
 
-  assign loading = (jstate_reg == JS_LOAD_REQ) || (jstate_reg == JS_LOAD_WAIT);
+  // An abort in the cycle the import is taken must not start the unit
+  assign imp_start = imp_start_reg && !drain;
+  assign imp_count = imp_count_reg;
+  assign imp_rec_addr = imp_rec_addr_reg;
+  assign imp_idx_addr = imp_idx_addr_reg;
+
+  // List reads wait for loads and imports, which need the read slots
+  assign cursor_hold = (jstate_reg == JS_LOAD_REQ) || (jstate_reg == JS_LOAD_WAIT) ||
+      (jstate_reg == JS_IMPORT);
+  assign import_active = (jstate_reg == JS_IMPORT);
   assign load_active = load_active_reg;
   assign atoms_loaded = atoms_loaded_reg;
   assign run_not_loaded = !atoms_loaded_reg || !types_loaded_reg ||

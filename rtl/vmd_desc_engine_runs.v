@@ -41,7 +41,7 @@ module vmd_desc_engine_runs (
   `include "vmd_defs.vh"
 
   localparam QCNT_W = 4;
-  localparam KIND_W = 3;
+  localparam KIND_W = 4;
 
   localparam [KIND_W-1:0] KIND_RUN = OP_RUN_PAIRS[KIND_W-1:0];
 

@@ -17,12 +17,14 @@ module vmd_desc_engine_seq (
     head_cause,
     head_index,
     list_offset,
+    list_req_valid,
     inflight,
     issued,
     run_done,
     start_tag,
     job_done,
     atoms_loaded,
+    atom_count,
     not_loaded_run,
     stream_idle,
     sched_idle,
@@ -30,6 +32,7 @@ module vmd_desc_engine_seq (
     reduce_busy,
     dma_idle,
     dma_wr_idle,
+    imp_idle,
     tag_busy,
     sweep_busy,
     new_wins,
@@ -82,7 +85,7 @@ module vmd_desc_engine_seq (
   // ==========================================================================
 
   localparam QCNT_W = 4;
-  localparam KIND_W = 3;
+  localparam KIND_W = 4;
   localparam RANK_W = 3;
   localparam GUARD_W = 2;
   localparam AGE_W = 3;
@@ -90,6 +93,8 @@ module vmd_desc_engine_seq (
   localparam [KIND_W-1:0] KIND_RUN = OP_RUN_PAIRS[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_STORE = OP_STORE_FORCES[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_FENCE = OP_FENCE[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_EXPORT = OP_EXPORT_FORCES[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_IMPORT = OP_IMPORT_FORCES[KIND_W-1:0];
 
   // Error ranks, as in the error map
   localparam [RANK_W-1:0] RANK_OLDER = 3'd0;
@@ -111,6 +116,8 @@ module vmd_desc_engine_seq (
   localparam ST_ERR_REPORT = 4'd8;
   localparam ST_STOPPED = 4'd9;
   localparam ST_ABORT_END = 4'd10;
+  localparam ST_EXPORT_RANGE = 4'd11;
+  localparam ST_EXPORT_TAKE = 4'd12;
 
   input wire clk;
   input wire rst_n;
@@ -128,12 +135,14 @@ module vmd_desc_engine_seq (
   input wire [CAUSE_W-1:0] head_cause;
   input wire [RING_IDX_W-1:0] head_index;
   input wire [QCNT_W-1:0] list_offset;
+  input wire list_req_valid;
   input wire [1:0] inflight;
   input wire [1:0] issued;
   input wire [1:0] run_done;
   input wire start_tag;
   input wire job_done;
   input wire atoms_loaded;
+  input wire [ATOM_CNT_W-1:0] atom_count;
   input wire not_loaded_run;
 
   // Neighbours
@@ -143,6 +152,7 @@ module vmd_desc_engine_seq (
   input wire reduce_busy;
   input wire dma_idle;
   input wire dma_wr_idle;
+  input wire imp_idle;
   input wire [1:0] tag_busy;
   input wire sweep_busy;
 
@@ -208,6 +218,11 @@ module vmd_desc_engine_seq (
   reg drain_reg;
   reg [RING_IDX_W-1:0] exec_index_reg;
 
+  // Export range check, one compare per stage
+  reg first_over_reg;
+  reg [ATOM_CNT_W-1:0] room_reg;
+  reg range_err_reg;
+
   // Error capture
   reg err_pending_reg;
   reg [RANK_W-1:0] err_rank_reg;
@@ -242,24 +257,37 @@ module vmd_desc_engine_seq (
 
   wire head_valid = (queue_count != {QCNT_W{1'b0}});
   wire head_is_run = (head_kind == KIND_RUN);
+  wire head_is_export = (head_kind == KIND_EXPORT);
+  wire head_needs_atoms = (head_kind == KIND_STORE) || (head_kind == KIND_IMPORT);
+
+  // An import also waits for the list cursor to stop on it with no list read
+  // asked for. This holds whenever the head is not a run, and stating it here
+  // keeps list reads out of the import by construction.
+  wire cursor_parked = !list_req_valid && (list_offset == {QCNT_W{1'b0}});
+  wire import_wait = (head_kind == KIND_IMPORT) && !cursor_parked;
 
   // Everything earlier has finished its effect and every write is answered
   wire global_idle = !(|inflight) && stream_idle && sched_idle && scatter_idle &&
-      !reduce_busy && dma_wr_idle;
+      !reduce_busy && dma_wr_idle && imp_idle;
   wire drain_done = dma_idle && stream_idle && sched_idle && scatter_idle && !reduce_busy &&
-      (drain_age_reg >= DRAIN_MIN);
+      imp_idle && (drain_age_reg >= DRAIN_MIN);
   wire run_may_start = head_is_run && (list_offset != {QCNT_W{1'b0}}) &&
       (prev_run_reg || global_idle) && !inflight[start_tag] && !tag_busy[start_tag];
   wire start_fire = run_valid_reg && run_ready && !drain_reg;
 
   assign drain_end = (state_reg == ST_DRAIN) && drain_done;
-  assign running = (state_reg == ST_IDLE) || (state_reg == ST_RUN_START) || (state_reg == ST_JOB);
+  assign running = (state_reg == ST_IDLE) || (state_reg == ST_RUN_START) || (state_reg == ST_JOB) ||
+      (state_reg == ST_EXPORT_RANGE) || (state_reg == ST_EXPORT_TAKE);
   assign run_start = start_fire && (state_reg == ST_RUN_START);
   assign start_now = (state_reg == ST_IDLE) && head_valid && (head_cause == CAUSE_NONE) &&
       run_may_start && !not_loaded_run;
   assign abort_take = abort_req && !abort_busy_reg;
-  assign nonrun_take = (state_reg == ST_IDLE) && head_valid && (head_cause == CAUSE_NONE) &&
-      !head_is_run && global_idle && !(head_kind == KIND_STORE && !atoms_loaded);
+  // An export is taken once its range check has passed
+  wire take_ready = head_valid && (head_cause == CAUSE_NONE) && global_idle;
+  wire export_take = (state_reg == ST_EXPORT_TAKE) && take_ready && head_is_export &&
+      !range_err_reg && atoms_loaded;
+  assign nonrun_take = ((state_reg == ST_IDLE) && take_ready && !head_is_run &&
+      !head_is_export && !import_wait && !(head_needs_atoms && !atoms_loaded)) || export_take;
   assign pop = run_start || nonrun_take;
   assign abort_end = (state_reg == ST_ABORT_END);
 
@@ -304,6 +332,9 @@ module vmd_desc_engine_seq (
       drain_age_reg    <= {AGE_W{1'b0}};
       drain_reg        <= 1'b0;
       exec_index_reg   <= {RING_IDX_W{1'b0}};
+      first_over_reg   <= 1'b0;
+      room_reg         <= {ATOM_CNT_W{1'b0}};
+      range_err_reg    <= 1'b0;
       err_pending_reg  <= 1'b0;
       err_rank_reg     <= {RANK_W{1'b0}};
       err_cause_reg    <= CAUSE_NONE;
@@ -376,8 +407,12 @@ module vmd_desc_engine_seq (
               run_npairs_reg <= head_npairs;
               state_reg      <= ST_RUN_START;
             end
-          end else if (head_valid && global_idle) begin
-            if (head_kind == KIND_STORE && !atoms_loaded) begin
+          end else if (head_valid && global_idle && !import_wait) begin
+            if (head_is_export) begin
+              first_over_reg <= (head_npairs >= {{(DESC_NPAIRS_W - ATOM_CNT_W) {1'b0}}, atom_count});
+              room_reg <= atom_count - head_npairs[ATOM_CNT_W-1:0];
+              state_reg <= ST_EXPORT_RANGE;
+            end else if (head_needs_atoms && !atoms_loaded) begin
               err_pending_reg <= 1'b1;
               err_rank_reg    <= RANK_HEAD;
               err_cause_reg   <= CAUSE_NOT_LOADED;
@@ -404,6 +439,28 @@ module vmd_desc_engine_seq (
         ST_JOB: begin
           if (job_done) begin
             state_reg <= ST_IDLE;
+          end
+        end
+
+        // Export range: first below ATOM_COUNT, then count within the rest.
+        // The room is only used when first is in range, so it never wraps,
+        // and no first + count is formed.
+        ST_EXPORT_RANGE: begin
+          range_err_reg <= first_over_reg ||
+              (head_count > {{(DESC_COUNT_W - ATOM_CNT_W) {1'b0}}, room_reg});
+          state_reg <= ST_EXPORT_TAKE;
+        end
+
+        // RANGE ranks before NOT_LOADED
+        ST_EXPORT_TAKE: begin
+          if (range_err_reg || !atoms_loaded) begin
+            err_pending_reg <= 1'b1;
+            err_rank_reg    <= RANK_HEAD;
+            err_cause_reg   <= range_err_reg ? CAUSE_RANGE : CAUSE_NOT_LOADED;
+            err_index_reg   <= head_index;
+            state_reg       <= ST_ERR_WAIT;
+          end else if (export_take) begin
+            state_reg <= ST_JOB;
           end
         end
 

@@ -45,6 +45,7 @@ module vmd_desc_engine_chk (
     input logic [ 23:0] store_req_beats,
     input logic         drain,
     input logic         dma_idle,
+    input logic         dma_wr_idle,
     input logic         run_valid,
     input logic         run_ready,
     input logic         run_tag,
@@ -55,8 +56,19 @@ module vmd_desc_engine_chk (
     input logic [  1:0] tag_busy,
     input logic         sweep_start,
     input logic         store_start,
+    input logic [ 13:0] store_first,
     input logic [ 14:0] store_count,
     input logic         store_clear,
+    input logic         store_trailer,
+    input logic [ 14:0] atom_count,
+    input logic         imp_start,
+    input logic [ 16:0] imp_count,
+    input logic [ 63:0] imp_rec_addr,
+    input logic [ 63:0] imp_idx_addr,
+    input logic         imp_done,
+    input logic         imp_err_valid,
+    input logic         imp_idle,
+    input logic         import_active,
     input logic         scatter_idle,
     input logic         reduce_collect,
     input logic         reduce_clear,
@@ -125,7 +137,7 @@ module vmd_desc_engine_chk (
       !dfetch_req_valid && !list_req_valid && !aload_req_valid && !tload_req_valid &&
       !yload_req_valid && !store_req_valid && !run_valid && !drain && !sweep_start &&
       !store_start && !reduce_collect && !reduce_clear && !err_set && !err_clear &&
-      !irq_fence_set && !irq_abort_set);
+      !irq_fence_set && !irq_abort_set && !imp_start);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -146,6 +158,9 @@ module vmd_desc_engine_chk (
         drain,
         sweep_start,
         store_start,
+        store_trailer,
+        imp_start,
+        import_active,
         reduce_collect,
         reduce_clear,
         err_set,
@@ -198,6 +213,8 @@ module vmd_desc_engine_chk (
       drain
   ) |-> !dfetch_req_valid && !list_req_valid && !aload_req_valid && !tload_req_valid &&
       !yload_req_valid && !store_req_valid && !run_valid);
+  a_drain_no_import :
+  assert property (drain |-> !imp_start);
   a_drain_end :
   assert property ($fell(
       drain
@@ -222,9 +239,44 @@ module vmd_desc_engine_chk (
   assert property (yload_req_valid |-> yload_req_ntypes inside {[1 : 64]});
   a_store_beats :
   assert property (store_req_valid |->
-      store_req_beats == ((store_count + 24'd1) >> 1) + 24'd1 && store_req_addr[5:0] == 0);
+      store_req_beats == ((store_count + 24'd1) >> 1) + 24'(store_trailer) &&
+      store_req_addr[5:0] == 0);
   a_one_load :
   assert property ($onehot0({aload_req_valid, tload_req_valid, yload_req_valid, store_req_valid}));
+
+  // Read-outs: a store covers every loaded atom, an export a range inside them
+  a_store_range :
+  assert property (store_start |-> store_trailer ?
+      (store_first == 14'd0 && store_count == atom_count) :
+      (store_count != 15'd0 && {1'b0, store_first} + store_count <= atom_count));
+  a_collect_store :
+  assert property (reduce_collect |=> store_trailer);
+
+  // Import start: one pulse to an idle unit, whole fields
+  a_imp_start :
+  assert property (imp_start |-> imp_idle && import_active && !drain);
+  a_imp_pulse :
+  assert property (imp_start |=> !imp_start);
+  a_imp_fields :
+  assert property (imp_start |-> imp_count inside {[17'd1 : 17'd65536]} &&
+      imp_rec_addr[5:0] == 6'd0 && imp_idx_addr[5:0] == 6'd0);
+  a_imp_reports :
+  assert property (imp_done || imp_err_valid |-> import_active);
+
+  // Import exclusion: the import shares the accumulator ports and the read
+  // slots with runs, so it runs alone and starts from global idle
+  a_import_alone :
+  assert property (import_active |-> inflight == 2'b00 && !run_valid && !list_req_valid);
+  a_import_from_idle :
+  assert property ($rose(
+      import_active
+  ) |-> $past(
+      inflight == 2'b00 && stream_idle && sched_idle && scatter_idle && !reduce_busy &&
+      dma_wr_idle && imp_idle && !run_valid && !list_req_valid
+  ));
+  a_import_no_job :
+  assert property (import_active |-> !aload_req_valid && !tload_req_valid && !yload_req_valid &&
+      !store_req_valid && !store_start && !reduce_collect);
 
   // Ordering: a load, store or fence starts only with no run in flight, and
   // no list job goes out while a load runs
@@ -345,6 +397,12 @@ module vmd_desc_engine_chk (
   cover property (list_offset >= 4'd2);
   c_store_clear :
   cover property (store_start && store_clear);
+  c_export :
+  cover property (store_start && !store_trailer);
+  c_export_clear :
+  cover property (store_start && !store_trailer && store_clear);
+  c_import :
+  cover property (imp_start);
   c_fence_irq :
   cover property (irq_fence_set);
 

@@ -106,6 +106,14 @@ module tb_desc_engine #(
     input reduce_busy
 );
 
+  // Halo import unit held idle, export and import outputs left unread
+  wire imp_start;
+  wire [16:0] imp_count;
+  wire [63:0] imp_rec_addr;
+  wire [63:0] imp_idx_addr;
+  wire [13:0] store_first;
+  wire store_trailer;
+
   vmd_desc_engine #(
       .NUM_PIPES(NUM_PIPES),
       .NUM_BANKS(NUM_BANKS),
@@ -198,6 +206,16 @@ module tb_desc_engine #(
       .tag_issue_done(tag_issue_done),
       .run_set0(run_set0),
       .run_set1(run_set1),
+      .imp_start(imp_start),
+      .imp_count(imp_count),
+      .imp_rec_addr(imp_rec_addr),
+      .imp_idx_addr(imp_idx_addr),
+      .imp_done(1'b0),
+      .imp_err_valid(1'b0),
+      .imp_err_cause(4'd0),
+      .imp_idle(1'b1),
+      .store_first(store_first),
+      .store_trailer(store_trailer),
       .sweep_start(sweep_start),
       .sweep_busy(sweep_busy),
       .store_start(store_start),

@@ -20,7 +20,10 @@ issue metadata that the scheduler delays to match. Each force pipeline has a
 fixed latency of ``PIPE_LAT`` cycles and never stalls. Its j contributions go
 straight to the scatter unit, and its i totals wait in a four-entry FIFO. The
 scatter unit adds both into banked accumulators. The reduction unit collects
-the pipelines' energy and virial sums for STORE_FORCES.
+the pipelines' energy and virial sums for STORE_FORCES. For halo exchange,
+EXPORT_FORCES reuses the store path on a range of atoms, and the halo import
+unit pairs index words with force records and feeds them to the scatter unit
+as one more source of accumulator updates (section 12).
 
 Shared widths and fields are localparams in ``vmd_defs.vh``. Arrays of per-pipe
 or per-bank signals are flattened, element k at bits ``k*W +: W``.
@@ -44,6 +47,7 @@ The units and their modules are given in the following table.
    force pipeline               ``vmd_force_pipe``                                               geometry, lanes, products, local sums
    kernel lane                  ``vmd_kernel_lane``                                              slot RAM and Horner evaluator
    scatter and accumulation     ``vmd_scatter``, ``vmd_accum_bank``                              crossbar, queues, read-modify-write, store
+   halo import                  ``vmd_halo_import``                                              index and record reads, in-order checks, adds
    energy and virial reduction  ``vmd_reduce``                                                   totals and trailer
    primitives                   ``vmd_ram_1rw``, ``vmd_ram_1r1w``, ``vmd_fifo``, ``vmd_rr_arb``  RAM wrappers, FIFO, arbiter
    ===========================  ===============================================================  =============================================
@@ -175,22 +179,29 @@ The clients are given in the following table, with their client codes for
 
 .. table:: DMA clients
 
-   ====  ===========  ===========================  =================================================
-   Code  Client       Request                      Delivery
-   ====  ===========  ===========================  =================================================
-   0     descriptors  ``dfetch_req_*``, beats      ``desc_valid/ready/data``, whole beats
-   1     list         ``list_req_*``, beats, tag   ``list_valid/ready/data``, whole beats
-   2     atoms        ``aload_req_*``, atom count  ``atom_wr_*`` to the atom store, ``aload_done``
-   3     table        ``tload_req_*``, slot        ``table_wr_*`` broadcast, ``tload_done``
-   4     types        ``yload_req_*``, ntypes      ``type_wr_*`` broadcast, ``yload_done``
-   5     store        ``store_req_*``, beats       ``sdata_*`` from the scatter unit, ``store_done``
-   ====  ===========  ===========================  =================================================
+   ====  ============  ===========================  =================================================
+   Code  Client        Request                      Delivery
+   ====  ============  ===========================  =================================================
+   0     descriptors   ``dfetch_req_*``, beats      ``desc_valid/ready/data``, whole beats
+   1     list          ``list_req_*``, beats, tag   ``list_valid/ready/data``, whole beats
+   2     atoms         ``aload_req_*``, atom count  ``atom_wr_*`` to the atom store, ``aload_done``
+   3     table         ``tload_req_*``, slot        ``table_wr_*`` broadcast, ``tload_done``
+   4     types         ``yload_req_*``, ntypes      ``type_wr_*`` broadcast, ``yload_done``
+   5     store         ``store_req_*``, beats       ``sdata_*`` from the scatter unit, ``store_done``
+   5     import index  ``hidx_req_*``, beats        ``hidx_valid/ready/data/err``, whole beats
+   6     records       ``hrec_req_*``, beats        ``hrec_valid/ready/data/err``, whole beats
+   ====  ============  ===========================  =================================================
+
+Code 5 names the store in ``dma_err_client`` and the index stream inside the
+read path. The two never meet, because the import streams report no errors on
+``dma_err_*``.
 
 Beats of one client are delivered in request order. Jobs are split into reads
 of up to 16 beats that end on 1 KB boundaries. A read takes one of 16 landing
 slots of 16 beats in a 256 x 512 1R1W landing RAM, and ARID is the slot number.
 The landing RAM is read at one beat per cycle. List reads may use every free
-slot. Descriptor, table, type and atom reads are limited to four slots each.
+slot. Descriptor, table, type, atom and import index reads are limited to four
+slots each, and import record reads to 14 (section 12.2).
 
 ``atom_wr_valid`` writes up to four records (``atom_wr_mask``) of one beat,
 ``atom_wr_index`` being the index of the first, a multiple of four.
@@ -506,10 +517,18 @@ read data is registered, and the 48-bit add is split into two staggered 24-bit
 halves. An update to a row still in the add or write stages is combined with
 the in-flight sum and forwarded, never replayed or stalled.
 
-``store_start`` reads the accumulators of atoms 0 to ``store_count - 1`` in
-order, two records per beat, clearing each row read when ``store_clear`` is
-set, and streams the beats on ``sdata_*``, followed by the trailer beat from
-``trailer``. ``store_busy`` is high until the trailer has been taken.
+``store_start`` reads the accumulators of atoms ``store_first`` to
+``store_first + store_count - 1`` in order, two records per beat, clearing
+each row read when ``store_clear`` is set, and streams the beats on
+``sdata_*``. With ``store_trailer`` set (STORE_FORCES, from atom 0) the
+trailer beat from ``trailer`` follows, and ``store_busy`` is high until it has
+been taken. Without it (EXPORT_FORCES) ``store_busy`` drops once the last
+record beat has been taken. Beat k holds atom ``a = store_first + 2k`` and
+atom ``a + 1``, which always lie in two different banks. The lower bank is a
+registered one-hot select that turns by two banks each beat, and the upper
+bank is the same select turned by one, each with its own row register, so
+atom ``a + 1`` may sit in bank 0 at the next row and any first atom keeps one
+beat per cycle.
 ``sweep_start`` clears all 512 rows of every bank in 512 cycles.
 ``scatter_idle`` is high when every queue and read-modify-write pipeline is
 empty and no store or sweep runs.
@@ -587,3 +606,118 @@ The DMA reads a landing beat only when its client can take it in the next
 cycle (``client_take``), so a beat never waits on a stalled client and needs
 no skid register. The table and type loaders hold a beat in their own register
 while they write it out over two and eight cycles.
+
+12. Halo import and export
+==========================
+
+12.1 Export
+-----------
+
+EXPORT_FORCES is a store job without the reduction and the trailer. The engine
+checks the range in two registered stages when it takes the descriptor: the
+first computes ``first >= ATOM_COUNT`` and ``ATOM_COUNT - first``, and the
+second compares ``count`` with that difference, so no 33-bit sum is ever
+formed. It then starts the scatter read-out with ``store_first = first``,
+``store_count = count``, ``store_trailer`` low and ``store_clear = clear``, and
+gives the DMA a store job of ``ceil(count / 2)`` beats. The read-out leaves the
+upper strobes low on the last beat when ``count`` is odd. The export completes
+on ``store_done`` with ``store_busy`` low, and neither ``reduce_collect`` nor
+``reduce_clear`` is raised.
+
+12.2 Import reads
+-----------------
+
+The import unit ``vmd_halo_import`` issues its own read jobs on two DMA
+clients, the index list on ``hidx_req_*`` and the records on ``hrec_req_*``.
+Each job covers at most 16 beats and ends at a 1 KB boundary, so it is one
+AXI burst and one landing slot. The two streams share the read slots and the
+landing RAM, and the unit needs index word k and record k together, so four
+rules keep both streams moving:
+
+1. Each stream has its own three-beat client buffer in the DMA, filled from
+   the landing RAM only with room for the beat in flight, and its own valid
+   on the unit's side. The unit pulls beats by stream and never waits behind
+   a beat of the other stream.
+2. An index job is requested only when the unit's index buffer has room
+   reserved for all of its beats.
+3. A record job for positions k and up is requested only after the index job
+   that covers k has been accepted.
+4. The record client holds at most 14 of the 16 read slots, which leaves one
+   for the index stream and one for descriptor prefetch, which has one job
+   outstanding at a time.
+
+Index beats therefore always leave their slots, and the oldest record beat
+always finds its index word in the buffer or on its way, so neither stream
+can block the other. The list read-ahead of a following RUN_PAIRS could take
+every free slot and would then wait for the import that its run waits for, so
+the engine holds its list cursor while an import runs, as it does during
+loads.
+
+A beat of either import stream whose burst returned SLVERR or DECERR is still
+delivered. ``hidx_err`` or ``hrec_err`` is set on that beat and on every later
+beat of the same burst, and the DMA raises no ``dma_err_valid`` for these
+clients. The unit then reports the error at the position of the first failing
+record.
+
+12.3 Import unit
+----------------
+
+The index buffer holds 32 beats of 513 bits (the beat and its read response),
+counting the beats in its RAM and in the two-entry stage ahead of the word
+stage. Space is taken when an index job is issued and given back when the word
+stage takes the last word of a beat. Record beats go into a two-entry buffer
+that keeps, for each of the two records, the low 48 bits of each component and
+the overflow bits, and the read response.
+
+The word stage takes one index word per position and registers its atom
+index, the LIST_FORMAT check (bits 15:14 not zero), the INDEX check against
+the ``ATOM_COUNT`` sampled at the start, the beat's read response and whether
+the position is the last. The join stage fires when the next word and its
+record are both present and the add register is free. A position that passes
+loads the add register (atom, three forces, overflow bits in the contribution
+layout) and is presented on ``add_valid`` until ``add_ready``. The first
+position that fails raises ``err_valid`` with its cause (AXI_READ when either
+beat carries an error, then LIST_FORMAT, then INDEX), presents no add and
+leaves the unit stopped until ``drain``. A position waits for both of its
+beats before it is judged, so the failing position and its cause do not depend
+on which stream lands first. ``done`` pulses when the add of the last position
+has been accepted, and ``idle`` is high when no job runs.
+
+The unit takes one position per cycle while its word and record have landed
+and ``add_ready`` is high. The 32-beat index buffer holds 1,024 positions,
+which covers the memory latency at that rate.
+
+12.4 Import adds
+----------------
+
+The scatter unit takes an import add into one hold register, which is one more
+requester of every bank's i-total arbiter beside the pipelines' held i totals.
+``imp_ready`` depends only on that register and the grant, so an add that meets
+no other requester is taken every cycle. An import update carries its three
+overflow bits like an i total. The add stage ORs them with the flags of the
+base word, which is the forwarded sum when the row is still in flight, so a
+clean record combined behind a flagged one keeps the flag. An import update
+takes no credit and returns none: ``credit_return`` pulses for pipeline i
+totals only.
+
+Import adds take the bank port ahead of queued j contributions and hold no
+credit, so the bank queue bound of section 9 holds only while no pair is in
+flight. The engine guarantees it: an import is taken from global idle, and
+while it runs no run is in flight, no run start is requested and no list read
+is requested. The import completes only when ``imp_done`` has been seen and
+``scatter_idle`` is high, so a following RUN_PAIRS starts after the last add
+has been written. The property is proved on the engine, asserted in its
+checker and in the scatter unit's checker (no j contribution, i total or held
+i total while ``imp_valid`` is high), and assumed by the scatter unit's
+queue proof.
+
+12.5 Errors, abort and reset
+----------------------------
+
+``imp_err_valid`` is an error of the descriptor being executed, handled like
+a write error of a store: the engine drains at once and reports the cause with
+the IMPORT_FORCES descriptor's address. The drain also waits for ``imp_idle``,
+and the import unit, the DMA and the scatter unit drop their import state on
+``drain``. An abort in mid-import drains the same way and then clears the
+accumulators with the sweep. ``imp_start`` is never raised while ``drain`` is
+high. Reset clears every control flop of the import unit.

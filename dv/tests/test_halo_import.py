@@ -584,7 +584,9 @@ class Bench:
     # Flows
     # -------------------------------------------------------------------------
     def limit(self, job):
-        return 4000 + 12 * job.count
+        # One add can take 1 / add_ready_probability cycles of backpressure
+        per_add = max(12, int(2 / max(self.add_ready_probability, 0.01)) + 1)
+        return 4000 + per_add * job.count
 
     async def run_job(self, job, wait_stop=40):
         """Starts job, waits for its outcome, then drains a stopped import."""

@@ -23,7 +23,8 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Macros named by the RAM wrappers in the small build. The kit gives one
 # Liberty view of each, which serves both corners.
-MACRO_NAMES = fakeram_256x128 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+MACRO_NAMES = fakeram_256x128 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64 \
+              fakeregfile_64x64
 
 export ADDITIONAL_LEFS  = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
 export ADDITIONAL_LIBS  = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)

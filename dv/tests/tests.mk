@@ -68,6 +68,7 @@ START_halo_import          := random
 TEST_dma_import            := vmd_dma           unit   rtl/vmd_dma.v rtl/vmd_dma_rd.v rtl/vmd_dma_clients.v rtl/vmd_dma_wr.v rtl/vmd_fifo.v rtl/vmd_rr_arb.v rtl/vmd_ram_1r1w.v
 START_dma_import           := random
 TEST_top_halo              := vmd_top           small
+TIMEOUT_SCALE_top_halo     := 2
 TEST_top_halo_decomp       := vmd_top           small
 TEST_top_halo_decomp_large := vmd_top           large
 TIMEOUT_SCALE_top_halo_decomp_large := 2

@@ -420,6 +420,8 @@ module vmd_scatter_chk (
   cover property (store_start && store_clear);
   c_store_odd_first :
   cover property (store_start && store_first[0] && !store_trailer);
+  c_export_odd_first_odd_count :
+  cover property (store_start && store_first[0] && store_count[0] && !store_trailer);
   c_read_wrap :
   cover property (bank_store_rd[0] && bank_store_rd[NUM_BANKS-1]);
   c_sweep :

@@ -59,6 +59,7 @@ DATAPATH = {
     "vmd_type_table": "force_pipe",
     "vmd_kernel_lane": "force_pipe",
     "vmd_accum_bank": "scatter",
+    "vmd_halo_import": "halo_import",
     "vmd_reduce": "reduce",
     "vmd_atom_store": "atom_store",
 }

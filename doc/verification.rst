@@ -577,14 +577,15 @@ picoseconds and times in minutes, synthesis included.
    ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
    vmd_force_pipe          small build  157,967  10      375.1     23.8     1284.2    15.8     0      15.3     pass
    vmd_list_streamer       small build  135,069  0       554.0     21.5     1265.4    14.2     0      11.1     pass
-   vmd_scatter             4 banks      60,083   48      620.8     31.6     1196.3    18.7     0      6.7      pass
-   vmd_dma                 small build  39,340   16      473.7     24.9     1249.9    19.0     0      6.9      pass
+   vmd_scatter             4 banks      58,740   48      716.1     32.6     1261.9    20.6     0      4.9      pass
+   vmd_dma                 small build  55,461   16      1023.5    29.2     1314.7    1.5      0      4.9      pass
    vmd_atom_store          small build  12,673   16      1422.9    21.6     1686.2    22.0     0      3.5      pass
-   vmd_desc_engine         small build  19,913   0       263.3     14.7     1149.5    16.5     0      2.3      pass
+   vmd_desc_engine         small build  23,355   0       278.2     18.3     1150.7    16.1     0      2.7      pass
    vmd_gather_sched        small build  14,218   0       595.0     56.9     1181.3    20.8     0      2.6      pass
    large-vmd_gather_sched  large build  107,431  0       282.3     50.9     1072.4    16.8     0      11.2     pass
    vmd_regs                small build  5,128    0       1237.4    40.9     1375.5    16.6     0      2.1      pass
    vmd_reduce              small build  6,375    0       688.4     48.1     1609.2    22.3     0      2.4      pass
+   vmd_halo_import         small build  12,025   8       1065.1    39.9     1372.9    19.9     0      2.0      pass
    ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
 
 The M4 obstruction of the ``fakeregfile`` macros leaves a strip open between
@@ -598,13 +599,16 @@ wiring check finds no fault in any unit.
 Every row comes from the unit's own ``pnr-<unit>`` target, run two at a time
 with two cores each (``PNR_CORES=2``) on a shared eight-core machine, so the
 times depend on its load. The force pipeline row was run on the RTL with the
-skewed-box geometry (``PIPE_LAT`` of 44), the descriptor engine and register
-block rows on the RTL with the off-diagonal box registers, and both gather
-scheduler rows on the RTL whose drain wait follows that ``PIPE_LAT``. The list
-streamer, scatter, DMA, atom store and reduction unit did not change for
-triclinic boxes and were rerun with the new port timing. ``make pnr`` was not
-run in one piece. The ideal-timing column of the hold buffer table comes from
-the same targets run with the release 1.0 constraints.
+skewed-box geometry (``PIPE_LAT`` of 44), the register block row on the RTL
+with the off-diagonal box registers, and both gather scheduler rows on the RTL
+whose drain wait follows that ``PIPE_LAT``. The list streamer, atom store and
+reduction unit did not change for triclinic boxes and were rerun with the new
+port timing. The scatter unit, DMA, descriptor engine and halo import unit
+rows come from the RTL with halo export and import, laid out one at a time.
+The halo import unit keeps its 32-beat index buffer in eight
+``fakeregfile_64x64`` macros. ``make pnr`` was not run in one piece. The
+ideal-timing column of the hold buffer table comes from the same targets run
+with the release 1.0 constraints.
 
 7.2 Equivalence
 ---------------
@@ -622,13 +626,14 @@ for the layouts of section 7.1 are given in the following table.
    vmd_force_pipe          failed  5,395
    vmd_list_streamer       proved  84
    vmd_scatter             proved  31
-   vmd_dma                 proved  20
+   vmd_dma                 proved  25
    vmd_atom_store          proved  7
-   vmd_desc_engine         proved  11
+   vmd_desc_engine         proved  16
    vmd_gather_sched        proved  19
    large-vmd_gather_sched  proved  103
    vmd_regs                proved  4
    vmd_reduce              proved  9
+   vmd_halo_import         proved  4
    ======================  ======  ========
 
 The force pipeline's proof ended without an answer when ``EQUIV_BUDGET`` (90

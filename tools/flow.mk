@@ -70,6 +70,7 @@ layout_run = MAKEFLAGS= make -f $(FLOW_HOME)/Makefile \
   SDC_FILE=$(abspath $(3)) \
   WORK_HOME=$(abspath $(4)) \
   OPENROAD_EXE=$$(command -v laypnr) \
+  PRE_FLOORPLAN_TCL=$(abspath tools/modules.tcl) \
   POST_FILLCELL_TCL=$(abspath tools/wiring.tcl) \
   $(if $(PNR_CORES),NUM_CORES=$(PNR_CORES)) \
   > $(4)/flow.log 2>&1 || { tail -n 20 $(4)/flow.log; exit 1; }

@@ -10,6 +10,11 @@
 export PLATFORM        = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
+# Units whose netlist keeps its modules are linked with them, so that the
+# routed netlist keeps them too and each module is proved alone
+HIERARCHICAL_UNITS = vmd_force_pipe
+export OPENROAD_HIERARCHICAL = $(if $(filter $(DESIGN_NAME),$(HIERARCHICAL_UNITS)),1,0)
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------

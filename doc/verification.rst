@@ -81,6 +81,45 @@ The register values of the skewed boxes are given in the following table.
    octahedron    4,096  63,102,588  59,493,692  51,523,048  21,034,196  -21,034,196  29,746,846
    ============  =====  ==========  ==========  ==========  ==========  ===========  ==========
 
+The bit-exact path also executes EXPORT_FORCES and IMPORT_FORCES
+(``model.py`` and ``halo.py``). An export writes the records of atoms
+``first`` to ``first + count - 1`` in the format of STORE_FORCES, keeps them
+with the descriptor's address for the tests, and with ``clear`` zeroes those
+accumulators and their overflow bits, leaving the energy and virial totals as
+they are. An import reads the index words and records and hands them to the
+import walk, which takes the positions in list order and stops at the first
+one whose index or record beat failed (AXI_READ), whose word has bits 15:14
+set (LIST_FORMAT) or whose atom is at or past ``ATOM_COUNT`` (INDEX), ranked in
+that order. Every record before that position is added through the same
+accumulator add as a pair, as the low 48 bits of each component modulo 2^48
+with the record's overflow bits ORed in and a wrap setting its bit. The decode
+checks of both opcodes (reserved bits, the alignment of both addresses, and
+the count ranges) run in cause-code order with those of the other
+descriptors. The export range and the loaded checks of both are head checks
+against ``ATOM_COUNT`` as the earlier descriptors left it, and a descriptor
+that fails one writes and clears nothing.
+
+For the tests, ``halo.py`` also splits a water box into regions. Each atom
+belongs to the cell of equal fractions along the three box axes that holds it
+(2 x 1 x 1 cells for two regions and 2 x 2 x 1 for four), so in a skewed box
+the cells follow the skewed axes. A region's atom store holds its owned atoms
+first and then its halo, the atoms of each neighboring region that lie within
+the cutoff of an owned atom or are listed with one, in one contiguous range per
+neighbor. Every pair of the whole box's half list is placed on the region that
+owns its i atom, in the same orientation, so each pair is listed once and every
+force, energy and virial term is that of the whole box. Each halo range is
+exported by one EXPORT_FORCES with clear, and the region that owns those atoms
+gets an index list that maps each exported record back to its own owned atom.
+Because one block serves every region in turn, each region runs two passes. The
+first loads its atoms, runs its pairs, exports and clears every halo range, and
+stores the owned sums with clear. Once every export is in memory, the second
+reloads the atoms, restores the stored sums by an IMPORT_FORCES of that store
+with the identity index list, imports the records of every neighbor and stores
+again. The model's own checks run this plan on the reduced orthorhombic box and
+dodecahedron in 2 x 1 x 1, 2 x 2 x 1 and 4 x 1 x 1 regions. They require the
+owned forces to equal those of the whole box bit for bit, and the energies and
+virials of the regions to sum exactly to the whole box's.
+
 3. Test plan
 ============
 
@@ -110,7 +149,28 @@ specification.
                       skewed boxes
    ``scatter``        random sums, one atom every cycle, collisions, overflow, store, sweep
    ``reduce``         collections with carries, back to back, clear and reset in mid-run
+   ``halo_import``    counts around the beat and buffer sizes, duplicate atoms, ignored tails,
+                      bad index words and read errors at the first, a middle and the last
+                      position, drain and reset in mid-import, random jobs, index buffer
+                      bound, one add per cycle, 65,536 records
+   ``dma_import``     both import clients among random traffic, jobs of 1 to 33 beats at four
+                      offsets in a 1 KB block, one stream stalled while the other and
+                      descriptor reads flow, error beats flagged to the end of their burst
+                      with no DMA error, drain, 4,096 paired records at index and record
+                      latencies of 200 and 50 and the reverse
    =================  =======================================================================
+
+The ``halo_import`` bench serves both read streams with random latency and
+backpressure, takes adds with a random ``add_ready``, and compares every add
+and the cause and position of every stop with the model's import walk. It also
+checks that each read job stays within 1 KB and continues where the previous
+one ended, that no record job runs ahead of the index job covering it, that an
+add follows within 8 cycles once its beats have landed and ``add_ready`` has
+been high, and that the unit is idle within 32 cycles of ``drain``. The
+benches of the descriptor engine and the scatter unit hold the import inputs
+idle, and the scatter bench starts every read-out at atom 0 with its trailer.
+Export and import through these two units are therefore tested at the top
+level only, and their exclusion and queue properties are proved (section 4).
 
 In a skewed box the force pipeline bench takes the pair vector from the
 reference model, and a pair whose result differs from the model's full pair
@@ -150,40 +210,54 @@ table.
 
 .. table:: Top-level test modules
 
-   =======================  ============================================================================
-   Module                   Cases
-   =======================  ============================================================================
-   ``top_regs``             reset values and an access in the first cycle after reset, access rules,
-                            a fence bit cleared in the cycle the FENCE sets it, counters cleared in
-                            every cycle of a busy stretch
-   ``top_ring``             ring wrap, doorbells while busy, high ring address, odd size, fence counts
-   ``top_store``            loads then STORE_FORCES clear=1 and FENCE irq=1, irq masking
-   ``top_step``             full step on a water box: bit-exact, zero sum, float64 accuracy, utilization
-   ``top_step_large``       the step on the large build
-   ``top_triclinic_step``   the step on a rhombic dodecahedron and on a truncated octahedron of water
-   ``top_triclinic``        pairs that take the b shift, the a shift or both in each direction, pairs
-                            on the half-box plane with odd register values, the skew at its limits in
-                            four sign patterns and every box register at its maximum, pairs at the
-                            cutoff and one below it across skewed faces, the box changed between
-                            back-to-back runs and rewritten while two runs are in flight, and the
-                            reset values, access and byte strobes of ``BOX_BX``, ``BOX_CX`` and
-                            ``BOX_CY``
-   ``top_triclinic_large``  the step on the rhombic dodecahedron on the large build
-   ``top_order``            bit-identical forces across list orderings, splits and backpressure seeds
-   ``top_overlap``          store between runs, registers rewritten per run, alternating i types
-   ``top_perf``             utilization and idle gaps of back-to-back runs
-   ``top_corners``          one bank, same j everywhere, boundary, exact cutoff, coincident atoms,
-                            empty and one-entry lists, accumulator overflow, scalar saturation
-   ``top_abort``            abort in the middle of a list then a step, abort then a new ring at once
-   ``top_errors``           every cause code with its address and interrupt, a list read error of the
-                            third of four back-to-back runs while the first still issues
-   ``top_reset``            reset alone in mid-run, mid-store and mid-load, doorbell in the sweep
-   ``top_random``           random rings on fixed seeds with reloads, stores, fences, varied lists and
-                            doorbells while busy, failing descriptors and aborts with recovery, every
-                            store, register and counter
-   ``top_macros``           RAMs tiled onto the macro models: loads, an abort in the middle of a list,
-                            then a step in two back-to-back runs, with backpressure on every channel
-   =======================  ============================================================================
+   =========================  ============================================================================
+   Module                     Cases
+   =========================  ============================================================================
+   ``top_regs``               reset values and an access in the first cycle after reset, access rules,
+                              a fence bit cleared in the cycle the FENCE sets it, counters cleared in
+                              every cycle of a busy stretch
+   ``top_ring``               ring wrap, doorbells while busy, high ring address, odd size, fence counts
+   ``top_store``              loads then STORE_FORCES clear=1 and FENCE irq=1, irq masking
+   ``top_step``               full step on a water box: bit-exact, zero sum, float64 accuracy, utilization
+   ``top_step_large``         the step on the large build
+   ``top_triclinic_step``     the step on a rhombic dodecahedron and on a truncated octahedron of water
+   ``top_triclinic``          pairs that take the b shift, the a shift or both in each direction, pairs
+                              on the half-box plane with odd register values, the skew at its limits in
+                              four sign patterns and every box register at its maximum, pairs at the
+                              cutoff and one below it across skewed faces, the box changed between
+                              back-to-back runs and rewritten while two runs are in flight, and the
+                              reset values, access and byte strobes of ``BOX_BX``, ``BOX_CX`` and
+                              ``BOX_CY``
+   ``top_triclinic_large``    the step on the rhombic dodecahedron on the large build
+   ``top_order``              bit-identical forces across list orderings, splits and backpressure seeds
+   ``top_overlap``            store between runs, registers rewritten per run, alternating i types
+   ``top_perf``               utilization and idle gaps of back-to-back runs
+   ``top_corners``            one bank, same j everywhere, boundary, exact cutoff, coincident atoms,
+                              empty and one-entry lists, accumulator overflow, scalar saturation
+   ``top_abort``              abort in the middle of a list then a step, abort then a new ring at once
+   ``top_errors``             every cause code with its address and interrupt, a list read error of the
+                              third of four back-to-back runs while the first still issues
+   ``top_reset``              reset alone in mid-run, mid-store and mid-load, doorbell in the sweep
+   ``top_random``             random rings on fixed seeds with reloads, stores, fences, varied lists and
+                              doorbells while busy, failing descriptors and aborts with recovery, every
+                              store, register and counter
+   ``top_macros``             RAMs tiled onto the macro models: loads, an abort in the middle of a list,
+                              then a step in two back-to-back runs, with backpressure on every channel
+   ``top_halo``               exports of one atom, of an odd count from an odd first, of the last atom
+                              and of ranges at the limit, with and without clear, each followed by a
+                              store, adjacent and back-to-back exports, RANGE one past the limit and for
+                              both wrapped ranges with nothing written or cleared, decode faults alone
+                              and combined, export write errors, imports of one record, of one atom at
+                              distances 1 to 6 flagged then clean and clean then flagged, into one
+                              bank, of overflow bits and of wrapping adds, INDEX and LIST_FORMAT at
+                              the first, a middle and the last position and a word of 0xFFFF, read
+                              errors on records and index list with atom 0 untouched, 4,096 records at
+                              index and record latencies of 200 and 50 and the reverse, the import rate,
+                              abort and reset in mid-import then a step, import and RUN_PAIRS back to
+                              back both ways with every j and record in bank 0
+   ``top_halo_decomp``        a reduced orthorhombic water box in two regions with halo export and import
+   ``top_halo_decomp_large``  a reduced rhombic dodecahedron in two regions on the large build
+   =========================  ============================================================================
 
 The skewed-box corner cases of ``top_triclinic`` use a few dozen atoms in
 boxes just over twice the 0.8 nm cutoff, so that pairs inside the cutoff reach
@@ -196,27 +270,57 @@ outside it must give none. The box-change cases require ``CNT_GAP_MAX`` of at
 most 64 cycles over their runs, and each of their runs must give other forces
 under the box of the run before, so that a run that took a stale box fails.
 
+The error cases of ``top_halo`` read every accumulator of the stopped block
+through the hierarchy before the abort clears it and compare it with the
+model. Import results are also compared with a sequential reading of the
+import rule written in the test itself, so that a fault of the model shows as
+a disagreement. The read-error cases, and one INDEX and one LIST_FORMAT word
+at each position and the word 0xFFFF, run at three latency settings (random 50
+to 200 cycles, fixed 4 cycles, and a slow index list with fast records), and
+each case must give the same cause and accumulators at all three. In
+``import_and_run_back_to_back`` the run's first list read must follow the last
+beat of every import read on ``m_axi``, and the reverse, while the scatter
+checker watches the depth of the bank 0 queue. ``import_rate`` imports 4,096
+records at a fixed read latency of 100 cycles without backpressure. From the
+cycle in which each position's index and record beats landed, it computes the
+finish of an import that adds one record per cycle whenever its data is there,
+and the fence interrupt must follow within 64 cycles of that finish.
+
+``top_halo_decomp`` runs the region plan of section 2 on one block without
+backpressure, each region's pass in a ring of its own that ends in a FENCE.
+Every store and export is compared with the model. The owned rows of the final
+stores must equal the model's store of the whole box bit for bit, their halo
+rows must be zero with no overflow bit, and the energies and virials of the
+first stores must sum exactly to those of the whole box.
+
 The full 4,096-atom steps run as the cases named ``full_box`` of ``top_step``,
-``top_step_large``, ``top_triclinic_step`` and ``top_triclinic_large`` through
-``make test-full``, which sets ``VMD_FULL_BOX=1``. They cover the orthorhombic
-box and both skewed shapes on each build. ``make test`` skips these cases and
-runs reduced boxes of 768 atoms (orthorhombic) and 820 atoms (skewed), so that
-the per-landing run stays short.
+``top_step_large``, ``top_triclinic_step``, ``top_triclinic_large``,
+``top_halo_decomp`` and ``top_halo_decomp_large`` through ``make test-full``,
+which sets ``VMD_FULL_BOX=1``. They cover the orthorhombic box and both skewed
+shapes on each build. The decomposition cases split the orthorhombic box and
+the rhombic dodecahedron into four regions (2 x 2 x 1) on each build, and
+first run the whole box on the block against the model. ``make test`` skips
+these cases and runs reduced boxes of 768 atoms (orthorhombic) and 820 atoms
+(skewed), so that the per-landing run stays short.
 
 4. Formal proofs
 ================
 
-SymbiYosys proves four properties of the gather scheduler and the accumulator
-bank, the ones that simulation misses most easily. The scheduler is proved
-with 2 and 4 pipelines and 4 banks, the smallest sizes at which several
-pipelines request one bank and one pipeline's entries request several banks.
-The accumulator bank has no size parameters and is proved at its real widths.
-Each harness in ``formal/`` wraps one module, states its environment as
-assumptions and each property as one expression per assertion. ``make
-formal`` runs every task with a time limit of ``FORMAL_TIMEOUT`` seconds (900
-by default), and a failed, undecided or timed-out proof fails it. Every
-property is also written as a concurrent assertion in the module's bound
-checker, so that every simulation checks it as well.
+SymbiYosys proves six properties of the gather scheduler, the accumulator
+bank, the descriptor engine and the scatter unit, the ones that simulation
+misses most easily. The scheduler is proved with 2 and 4 pipelines and 4
+banks, the smallest sizes at which several pipelines request one bank and one
+pipeline's entries request several banks. The accumulator bank has no size
+parameters and is proved at its real widths. The descriptor engine is proved
+at the small build (4 pipelines, 8 banks, 4,096 atoms), and the scatter unit
+with 2 pipelines and 2 banks and with 4 pipelines and 4 banks, at the real
+``CREDITS`` of 4 and queue depth of 6. Each harness in ``formal/`` wraps one
+module, states its environment as assumptions and each property as one
+expression per assertion. ``make formal`` runs every task with a time limit of
+``FORMAL_TIMEOUT`` seconds (900 by default), and a failed, undecided or
+timed-out proof fails it. Every property is also written as a concurrent
+assertion in the module's bound checker, so that every simulation checks it as
+well.
 
 4.1 Properties
 --------------
@@ -262,7 +366,9 @@ assertions that check them in simulation are given in the following table.
        the update flags and every signed overflow of the running sum. Every
        pipeline write adds exactly its own update to the stored word, and the
        stored word with the updates in flight added equals the shadow sum in
-       every cycle.
+       every cycle. The three incoming overflow bits of an update are free,
+       so the proof covers a flagged update combined in flight with a clean
+       one to the same row, in either order, as an import can present them.
      - ``a_drained_sums``, ``a_drained_flags``, ``a_written``,
        ``a_in_flight``
      - combining checker: ``a_drained_sums``, ``a_drained_flags`` (at every
@@ -279,6 +385,27 @@ assertions that check them in simulation are given in the following table.
        ``a_head_oldest``
      - scheduler: ``a_head_bound``; window: ``a_head_stays``,
        ``a_head_first``, ``a_head_oldest``
+   * - Import exclusion. While the engine runs an import, no run is in
+       flight, no run start is requested and no list read is requested. An
+       import starts only from global idle, with no run in flight, the list
+       streamer, scheduler, scatter unit, reduction, write path and import
+       unit idle, and no run start or list read requested.
+     - the harness's two assertions on ``import_active``
+     - descriptor engine: ``a_import_alone``, ``a_import_from_idle``;
+       scatter: ``a_import_exclusive``
+   * - Bounded scatter queues with import adds. Each bank queue takes every
+       j contribution offered and holds at most ``CREDITS + 1`` entries.
+       Every j contribution, i total and import add taken for a bank waits
+       in its queue or hold register, counted once, until it enters the
+       accumulator pipeline. A credit returns only while an i total of the
+       bank owes one, never for an import add. A held import add takes its
+       bank in the next cycle, and ``imp_ready`` is high in every cycle but
+       the first after reset, so an import adds one record per cycle.
+     - ``a_queue_no_overflow``, ``a_queue_bound``, ``a_conserved``,
+       ``a_credit_owed``, ``a_imp_at_once``, ``a_imp_ready``
+     - scatter: ``a_queue_no_overflow``, ``a_queue_bound``,
+       ``a_waiting_bound``, ``a_idle_settled``, ``a_credit_owed``,
+       ``a_credit_is_itot``, ``a_imp_uncontested``, ``a_imp_ready_taken``
 
 The bound is stated for the one-cycle allocation, in which a grant is taken
 in the cycle it is given. The same bound of ``NUM_PIPES - 1`` refusals is
@@ -293,37 +420,57 @@ unissued i entry (``a_held_has_i``), window contents in stream list order
 list (``a_open_limit``, ``a_open_counted``). The window checker holds the same
 invariants, the last as ``a_open_total``.
 
+The engine proof also proves three invariants of the sequencer: an import
+lasts only in the job, error-wait and drain states, the drain output is high
+exactly in the drain state, and a run start is held only while a run starts,
+while an error waits, or in the first drain cycle. The scatter proof uses
+per-bank hints on the queue flags, the credit and owed counts and the
+one-hot held banks, and a hint that a held import add is alone in the unit
+(the assertions named ``h_*``).
+
 4.2 Results
 -----------
 
 The tasks, their engines and their results are given in the following table.
-Every proof is complete, none is bounded. The times are the process times
-that SymbiYosys reports, from a run on the RTL with ``PIPE_LAT`` at 44, in
-which the gather scheduler's quiet count follows the deeper pipeline.
+Every proof is complete, none is bounded. The results and times are those of
+one ``make formal`` run of all fourteen tasks on the RTL with ``PIPE_LAT`` at
+44, in which the gather scheduler's quiet count follows the deeper pipeline.
+The times are the process times that SymbiYosys reports. The tasks ran eight
+at a time on a machine shared with other jobs, and the whole run took about
+7.5 minutes of wall-clock time.
 
 .. table:: Proof tasks
 
-   ===========================  ==========  ==================  ===================================  ========
-   Task                         Property    Engine              Result                               Time (s)
-   ===========================  ==========  ==================  ===================================  ========
-   vmd_gather_sched grant_p2    1           abc pdr             proved                               46
-   vmd_gather_sched grant_p4    1           abc pdr             proved                               201
-   vmd_gather_sched credit_p2   2           smtbmc, Yices       proved, k-induction at depth 10      36
-   vmd_gather_sched credit_p4   2           smtbmc, Yices       proved, k-induction at depth 10      101
-   vmd_gather_sched bound_p2    4           smtbmc, Yices       proved, k-induction at depth 10      71
-   vmd_gather_sched bound_p4    4           smtbmc, Yices       proved, k-induction at depth 10      271
-   vmd_gather_sched cover_p2    all         smtbmc, Yices       all covers reached within 16 cycles  20
-   vmd_gather_sched cover_p4    all         smtbmc, Yices       all covers reached within 16 cycles  62
-   vmd_accum_bank prove         3           smtbmc, Yices       proved, k-induction at depth 6       83
-   vmd_accum_bank cover         3           smtbmc, Yices       all covers reached within 12 cycles  2
-   ===========================  ==========  ==================  ===================================  ========
+   ===========================  ==========  ==================  =====================================  ========
+   Task                         Property    Engine              Result                                 Time (s)
+   ===========================  ==========  ==================  =====================================  ========
+   vmd_gather_sched grant_p2    1           abc pdr             proved                                 45
+   vmd_gather_sched grant_p4    1           abc pdr             proved                                 132
+   vmd_gather_sched credit_p2   2           smtbmc, Yices       proved, k-induction at depth 10        37
+   vmd_gather_sched credit_p4   2           smtbmc, Yices       proved, k-induction at depth 10        95
+   vmd_gather_sched bound_p2    4           smtbmc, Yices       proved, k-induction at depth 10        67
+   vmd_gather_sched bound_p4    4           smtbmc, Yices       proved, k-induction at depth 10        285
+   vmd_gather_sched cover_p2    all         smtbmc, Yices       all 11 covers reached, last in step 8  20
+   vmd_gather_sched cover_p4    all         smtbmc, Yices       all 13 covers reached, last in step 8  58
+   vmd_accum_bank prove         3           smtbmc, Yices       proved, k-induction at depth 6         75
+   vmd_accum_bank cover         3           smtbmc, Yices       all 16 covers reached, last in step 7  3
+   vmd_desc_engine prove        5           abc pdr             proved                                 7
+   vmd_scatter queue_b2         6           smtbmc, Yices       proved, k-induction at depth 8         2
+   vmd_scatter queue_b4         6           smtbmc, Yices       proved, k-induction at depth 8         5
+   vmd_scatter cover_b2         6           smtbmc, Yices       all 6 covers reached, last in step 12  2
+   ===========================  ==========  ==================  =====================================  ========
 
 The cover tasks show that the proofs are not vacuous. A bank refuses a grant,
 two banks are read in one cycle, all credits of a bank are taken while a
 pipeline waits for one, and an oldest entry waits ``NUM_PIPES - 1`` cycles,
 so the bound is reached. In the accumulator bank, updates to one row follow
-each other at distances 1 to 4 and in five consecutive cycles, and an update
-sets an overflow flag by wrapping.
+each other at distances 1 to 4 and in five consecutive cycles, a flagged
+update is followed by a clean one to the same row and a clean one by a
+flagged one at distances 1 to 5, and an update sets an overflow flag by
+wrapping. In the scatter unit, each bank queue reaches ``CREDITS + 1``
+entries, each bank takes an import add, import adds are taken in back-to-back
+cycles, and a j contribution arrives in the cycle after an import add was
+held.
 
 4.3 Environment
 ---------------
@@ -353,9 +500,33 @@ Accumulator bank:
   from the word stored when reset ends.
 - A store read or the sweep runs only while the bank is idle and takes no
   update, and never both in one cycle (``a_store_alone``, ``a_sweep_alone``).
-- The watched row is constant, and update data is free.
+- The watched row is constant, and update data is free, overflow bits
+  included.
 - The RAM wrapper is proved in its flop form. Its macro tiling is not part of
   the proof and is covered by the RAM wrapper tests.
+
+Descriptor engine:
+
+- Reset is asserted in the first cycle and may be asserted again at any time.
+- Every other input is free, the descriptor data and the done, idle and error
+  inputs of the neighboring units included.
+
+Scatter unit:
+
+- Reset is asserted in the first cycle and may be asserted again at any time.
+  Nothing arrives in reset or in the first cycle after it.
+- At most one j contribution reaches a bank in a cycle (``a_one_j``).
+- An i total or import add offered and not taken is offered again unchanged
+  in the next cycle (``a_itot_held``, ``a_imp_offer_held``).
+- A list of a bank starts with its i read, in a cycle in which no j reaches
+  that bank, and only while the bank has a free credit out of ``CREDITS``. An
+  i total is handed over only for a started list. These stand for the
+  scheduler's exclusive grant and credit discipline (properties 1 and 2).
+- While an import add is offered, no j contribution or i total is offered or
+  held and no list is open or starts (``a_import_exclusive``). This is the
+  import exclusion proved on the engine.
+- The store read-out and the sweep are left out, because they start only
+  while the unit is idle, and the force data is not observed.
 
 4.4 Not proved
 --------------
@@ -366,6 +537,13 @@ time an i entry waits for a credit or for room in the i-total FIFO is not
 bounded by a proof. Bubbles are sent only while ``drain`` is high, so the
 drain must last until ``sched_idle``, which the proof does not check. The
 large build is checked in simulation only.
+
+The engine proof ends at the engine's ports. That the import unit offers adds
+only while the engine's import runs, which joins that proof to the assumption
+of the scatter proof, is checked in simulation only, by ``a_import_exclusive``
+at the scatter unit's inputs. The credit discipline assumed by the scatter
+proof is proved on the scheduler at its own sizes, not on the two units
+together.
 
 5. Mutants
 ==========

@@ -2,6 +2,8 @@
 # test_top_halo.py : force export and import descriptors at the top level
 # =============================================================================
 
+from types import SimpleNamespace
+
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
@@ -154,8 +156,40 @@ async def finish_abort(env):
     await env.clear_irq(model.IRQ_ABORT)
 
 
-async def expect_error(env, descs, cause, failing, label):
-    """Hand over descs, check the stop and its report, then abort."""
+def model_accumulators(env):
+    """The model's accumulator array in the shape of a store result."""
+    forces, overflow, known = env.model.accumulators.read(env.model.capacity)
+    return SimpleNamespace(atom_count=env.model.capacity, forces=forces, overflow=overflow, overflow_known=known)
+
+
+def check_accumulators(env, label, cleared=None):
+    """Every accumulator row of the stopped block against the model's array.
+
+    cleared is a (first, count) range that an export cut short by a write
+    error may have zeroed as it read it: each row there must hold either the
+    model's value or zero with its overflow bits clear.
+    """
+    forces, overflow = env.read_accumulators()
+    expected = model_accumulators(env)
+    wrong = np.any(forces != expected.forces, axis=1) | np.any((overflow != expected.overflow)
+                                                              & expected.overflow_known, axis=1)
+    if cleared is not None:
+        rows = slice(cleared[0], cleared[0] + cleared[1])
+        zero = ~np.any(forces[rows], axis=1) & ~np.any(overflow[rows], axis=1)
+        wrong[rows] &= ~zero
+    bad = np.flatnonzero(wrong)
+    assert len(bad) == 0, "%s: accumulators differ at %d atoms, first %s: got %s %s, expected %s %s" % (
+        label, len(bad), bad[:4].tolist(), forces[bad[:4]].tolist(), overflow[bad[:4]].astype(int).tolist(),
+        expected.forces[bad[:4]].tolist(), expected.overflow[bad[:4]].astype(int).tolist())
+    return forces, overflow
+
+
+async def expect_error(env, descs, cause, failing, label, cleared=None):
+    """Hand over descs, check the stop, its report and the accumulators, then abort.
+
+    The accumulators read in the stopped state are left in
+    env.stopped_accumulators, because the abort clears them.
+    """
     writes = len(env.write_log)
     placed = await env.submit(descs)
     assert env.model.err_cause == cause, "%s: model gives %s, the case wants %s" % (
@@ -168,6 +202,7 @@ async def expect_error(env, descs, cause, failing, label):
                                                            model.CAUSE_NAMES[cause])
     for name in ("ERR_ADDR_LO", "ERR_ADDR_HI", "RING_HEAD", "IRQ_STATUS", "COMPLETED", "STATUS"):
         await env.check_reg(name)
+    env.stopped_accumulators = check_accumulators(env, label, cleared)
     new_writes = env.write_log[writes:]
     await env.clear_irq(model.IRQ_ERROR)
     await env.abort()
@@ -211,6 +246,14 @@ def check_contract(store, sums, label):
     assert len(bad) == 0, "%s: model overflow differs from the contract reading at atoms %s" % (label,
                                                                                                bad[:8].tolist())
     return flags
+
+
+def check_stopped_contract(env, words, values, label):
+    """The accumulators read at the stop against the contract reading of the walk, from cleared ones."""
+    forces, overflow = env.stopped_accumulators
+    state = SimpleNamespace(atom_count=len(forces), forces=forces, overflow=overflow,
+                            overflow_known=np.ones_like(overflow))
+    check_contract(state, contract_sums(words, values, ATOMS), label)
 
 
 # -----------------------------------------------------------------------------
@@ -350,7 +393,13 @@ async def export_range_and_decode_errors(dut):
                                           desc, image.fence(True)], cause, 2, label)
         assert untouched(env, region, region_bytes), "%s: region written" % label
         assert not [w for w in writes if region <= w[0] < region + region_bytes], "%s: write to the region" % label
-        env.check_stores()
+        before = env.check_stores()[-1]
+        forces, overflow = env.stopped_accumulators
+        assert before.forces.any(), "%s: the run left no force to clear" % label
+        assert (forces[:ATOMS] == before.forces).all() and not forces[ATOMS:].any(), (
+            "%s: accumulators differ from the store before the export" % label)
+        assert not np.any((overflow[:ATOMS] != before.overflow) & before.overflow_known), (
+            "%s: overflow bits differ from the store before the export" % label)
 
     # decode faults of both opcodes
     good = image.export_forces(region, 0, 4)
@@ -366,6 +415,86 @@ async def export_range_and_decode_errors(dut):
         (image.import_forces(imp.address, imp.index, 65537), model.CAUSE_RANGE, "import count 65,537"),
     ]
     for desc, cause, label in faults:
+        await expect_error(env, [image.fence(False), desc, image.fence(True)], cause, 1, label)
+    env.check_stores()
+    await env.finish()
+
+
+@cocotb.test()
+async def export_write_error(dut):
+    """Write errors on an export: AXI_WRITE at the export, stopped, and the export never counted."""
+    env, box, nlist, buffers = await bench(dut, seed=72)
+    first, count = 37, 101
+    last_beat = image.export_bytes(count) // image.BEAT_BYTES - 1
+    cases = [(3, vmd_env.RESP_SLVERR, False, False), (20, vmd_env.RESP_SLVERR, True, True),
+             (last_beat, vmd_env.RESP_DECERR, False, True)]
+    for beat, resp, clear, fence_ahead in cases:
+        label = "export write error at beat %d%s%s" % (beat, ", clear" if clear else "",
+                                                        ", after a fence" if fence_ahead else "")
+        region = new_export(env, count)
+        env.inject_write_error(region + image.BEAT_BYTES * beat, region + image.BEAT_BYTES * (beat + 1), resp)
+        completed = await env.reg("COMPLETED")
+        ahead = [short_run(buffers)] + ([image.fence(False)] if fence_ahead else [])
+        descs = ahead + [image.export_forces(region, first, count, clear), image.store_forces(new_store(env)),
+                         image.fence(True)]
+        await expect_error(env, descs, model.CAUSE_AXI_WRITE, len(ahead), label,
+                           cleared=(first, count) if clear else None)
+        forces, _ = env.stopped_accumulators
+        assert forces[first:first + count].any() or clear, "%s: the run left no force in the range" % label
+
+        # COMPLETED holds the run only once a fence has counted it, and never the export
+        expected = completed + (2 if fence_ahead else 0)
+        seen = await env.reg("COMPLETED")
+        assert seen == expected, "%s: COMPLETED %d after the stop, expected %d" % (label, seen, expected)
+        await run_ring(env, [image.fence(True)])
+        expected = completed + (3 if fence_ahead else 2)
+        seen = await env.reg("COMPLETED")
+        assert seen == expected, "%s: COMPLETED %d after the next fence, expected %d" % (label, seen, expected)
+    await env.finish()
+
+
+@cocotb.test()
+async def decode_fault_combinations(dut):
+    """Several faults on one export or import: the lowest cause code is reported."""
+    env, box, nlist, buffers = await bench(dut, seed=73, load=False)
+    region = new_export(env, 32)
+    words = [3, 9]
+    imp = new_import(env, words, [record_value(env.rng) for _ in words])
+
+    def export(offset=0, first=0, count=4, bits=()):
+        return image.descriptor(image.OP_EXPORT_FORCES, count=count, address=region + offset, first=first,
+                                extra=sum(1 << bit for bit in bits))
+
+    def import_(offset=0, index_offset=0, count=2, bits=()):
+        return image.descriptor(image.OP_IMPORT_FORCES, count=count, address=imp.address + offset,
+                                index=imp.index + index_offset, extra=sum(1 << bit for bit in bits))
+
+    # ATOM_COUNT 0 and no atoms loaded, so RANGE and NOT_LOADED also apply at the head
+    before_load = [
+        (export(offset=16), model.CAUSE_MISALIGNED, "export address, nothing loaded"),
+        (export(bits=[11]), model.CAUSE_RESERVED, "export bit 11, nothing loaded"),
+        (import_(offset=32), model.CAUSE_MISALIGNED, "import address, nothing loaded"),
+        (import_(count=0), model.CAUSE_RANGE, "import count 0, nothing loaded"),
+        (import_(bits=[8]), model.CAUSE_RESERVED, "import bit 8, nothing loaded"),
+    ]
+    after_load = [
+        (export(offset=8, bits=[12]), model.CAUSE_RESERVED, "export bit 12 and address"),
+        (export(offset=32, count=0), model.CAUSE_MISALIGNED, "export count 0 and address"),
+        (export(count=0, bits=[200]), model.CAUSE_RESERVED, "export bit 200 and count 0"),
+        (export(offset=4, first=ATOMS), model.CAUSE_MISALIGNED, "export address and first at ATOM_COUNT"),
+        (export(first=(1 << 32) - 16, count=32, bits=[23]), model.CAUSE_RESERVED, "export bit 23 and wrapped range"),
+        (export(offset=1, count=0, bits=[8, 160]), model.CAUSE_RESERVED, "export bits 8 and 160, address, count 0"),
+        (import_(index_offset=8, bits=[9]), model.CAUSE_RESERVED, "import bit 9 and index address"),
+        (import_(offset=32, count=0), model.CAUSE_MISALIGNED, "import count 0 and address"),
+        (import_(index_offset=62, count=65537), model.CAUSE_MISALIGNED, "import count 65,537 and index address"),
+        (import_(count=0, bits=[128]), model.CAUSE_RESERVED, "import bit 128 and count 0"),
+        (import_(offset=2, index_offset=2, count=0, bits=[15, 191]), model.CAUSE_RESERVED,
+         "import bits 15 and 191, both addresses, count 0"),
+    ]
+    for desc, cause, label in before_load:
+        await expect_error(env, [image.fence(False), desc, image.fence(True)], cause, 1, label)
+    await load_all(env, box, buffers)
+    for desc, cause, label in after_load:
         await expect_error(env, [image.fence(False), desc, image.fence(True)], cause, 1, label)
     env.check_stores()
     await env.finish()
@@ -434,9 +563,36 @@ async def import_adds(dut):
     await env.finish()
 
 
+LATENCY_SETTINGS = [("random 50-200", vmd_env.READ_LATENCY, None),
+                    ("fixed 4", (4, 4), None),
+                    ("index slow, records fast", vmd_env.READ_LATENCY, ((200, 200), (10, 30)))]
+
+
+def set_import_latency(env, desc, latency, split):
+    """Default read latency, and with split that of the index list and of the records."""
+    env.read_latency = latency
+    if split is not None:
+        index_low, index_high = import_regions(desc)[1]
+        env.set_read_latency(index_low, index_high, split[0])
+        env.set_read_latency(desc.address, desc.address + image.export_bytes(desc.count), split[1])
+
+
+def check_same_stops(stopped):
+    """Accumulators read at the stop of one case must not depend on the latency setting."""
+    differ = ["%s: %s against %s" % (label, seen[0][0], other[0]) for label, seen in stopped.items()
+              for other in seen[1:]
+              if not (np.array_equal(seen[0][1], other[1]) and np.array_equal(seen[0][2], other[2]))]
+    assert not differ, "accumulators after the stop differ between latency settings: %s" % "; ".join(differ)
+
+
 @cocotb.test()
 async def import_index_errors(dut):
-    """INDEX and LIST_FORMAT at the first, a middle and the last position, and a word of 0xFFFF."""
+    """INDEX and LIST_FORMAT at the first, a middle and the last position, and a word of 0xFFFF.
+
+    Every case runs at the default latency, and one INDEX and one
+    LIST_FORMAT word at each position and the 0xFFFF word also run at the
+    two other latency settings, to keep the module short.
+    """
     env, box, nlist, buffers = await bench(dut, seed=65)
     rng = env.rng
     count = 40
@@ -447,16 +603,34 @@ async def import_index_errors(dut):
                            (3 * INDEX_FLAGS | 3, model.CAUSE_LIST_FORMAT)):
             cases.append((position, bad, cause))
     cases.append((17, 0xFFFF, model.CAUSE_LIST_FORMAT))
-    for position, bad, cause in cases:
+    repeated = [(position, bad) for position in (0, 20, count - 1) for bad in (ATOMS, INDEX_FLAGS | 3)]
+    repeated.append((17, 0xFFFF))
+    inputs = {}
+    for position, bad, _ in cases:
         words = [rng.randrange(ATOMS) for _ in range(count)]
         words[position] = bad
-        desc = new_import(env, words, [record_value(rng) for _ in words])
-        # an import behind a run only where the bad word comes first, to keep the module short
-        ahead = [short_run(buffers)] if position == 0 and bad == ATOMS else []
-        await expect_error(env, ahead + [desc, image.store_forces(new_store(env)), image.fence(True)],
-                           cause, len(ahead), "word 0x%04x at %d" % (bad, position))
-        added = env.model.imports[-1].adds
-        assert len(added) == position, "model added %d records before position %d" % (len(added), position)
+        inputs[position, bad] = (words, [record_value(rng) for _ in words])
+
+    stopped = {}
+    for setting, (name, latency, split) in enumerate(LATENCY_SETTINGS):
+        for position, bad, cause in cases:
+            if setting and (position, bad) not in repeated:
+                continue
+            words, values = inputs[position, bad]
+            desc = new_import(env, words, values)
+            set_import_latency(env, desc, latency, split)
+            label = "word 0x%04x at %d" % (bad, position)
+            # an import behind a run only where the bad word comes first, to keep the module short
+            ahead = [short_run(buffers)] if position == 0 and bad == ATOMS else []
+            await expect_error(env, ahead + [desc, image.store_forces(new_store(env)), image.fence(True)],
+                               cause, len(ahead), "%s, %s" % (label, name))
+            added = env.model.imports[-1].adds
+            assert len(added) == position, "model added %d records before position %d" % (len(added), position)
+            if not ahead:
+                check_stopped_contract(env, words, values, "%s, %s" % (label, name))
+            stopped.setdefault(label, []).append((name,) + env.stopped_accumulators)
+    env.read_latency = vmd_env.READ_LATENCY
+    check_same_stops(stopped)
     await env.finish()
 
 
@@ -484,24 +658,27 @@ def read_error_cases(env, count):
     return [(label, words, values, errors, cause) for label, words, errors, cause in cases]
 
 
+def stop_position(words, errors):
+    """First position whose index beat or record beat failed, or whose word is bad."""
+    stops = [len(words)]
+    stops += [k for k, word in enumerate(words) if word >> 14 or word >= ATOMS][:1]
+    stops += [image.INDEX_WORDS_PER_BEAT * beat for stream, beat in errors if stream == "index"]
+    stops += [image.RECORDS_PER_BEAT * beat for stream, beat in errors if stream == "records"]
+    return min(stops)
+
+
 @cocotb.test()
 async def import_read_errors(dut):
     """AXI read errors on records and index: same cause on three latency settings."""
     env, box, nlist, buffers = await bench(dut, seed=66)
     count = 600
     cases = read_error_cases(env, count)
-    settings = [("random 50-200", vmd_env.READ_LATENCY, None),
-                ("fixed 4", (4, 4), None),
-                ("index slow, records fast", vmd_env.READ_LATENCY, ((200, 200), (10, 30)))]
     causes = {}
-    for name, latency, split in settings:
+    stopped = {}
+    for name, latency, split in LATENCY_SETTINGS:
         for label, words, values, errors, cause in cases:
             desc = new_import(env, words, values)
-            env.read_latency = latency
-            if split is not None:
-                index_low, index_high = import_regions(desc)[1]
-                env.set_read_latency(index_low, index_high, split[0])
-                env.set_read_latency(desc.address, desc.address + image.export_bytes(count), split[1])
+            set_import_latency(env, desc, latency, split)
             for stream, beat in errors:
                 base = desc.index if stream == "index" else desc.address
                 resp = vmd_env.RESP_DECERR if beat % 2 else vmd_env.RESP_SLVERR
@@ -511,8 +688,17 @@ async def import_read_errors(dut):
             adds = env.model.imports[-1].adds
             assert all(atom != 0 for atom, _, _ in adds), "model added to atom 0"
             causes.setdefault(label, set()).add(cause)
+
+            # records before the first failing position only, and never one under a failed index beat
+            stop = stop_position(words, errors)
+            check_stopped_contract(env, words[:stop], values[:stop], "%s, %s" % (label, name))
+            forces, overflow = env.stopped_accumulators
+            assert not forces[0].any() and not overflow[0].any(), "%s, %s: atom 0 holds %s %s" % (
+                label, name, forces[0].tolist(), overflow[0].astype(int).tolist())
+            stopped.setdefault(label, []).append((name,) + env.stopped_accumulators)
     env.read_latency = vmd_env.READ_LATENCY
     assert all(len(c) == 1 for c in causes.values())
+    check_same_stops(stopped)
     await env.finish()
 
 

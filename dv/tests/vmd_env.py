@@ -41,6 +41,9 @@ RESP_OKAY       = 0
 RESP_SLVERR     = 2
 RESP_DECERR     = 3
 
+ACCUM_FORCE_BITS = 48
+ACCUM_FLAGS_LSB  = 144
+
 UTILIZATION_TARGET = 0.85
 GAP_TARGET         = 64
 FORCE_RMS_TARGET   = 1e-4
@@ -644,6 +647,29 @@ class VmdEnv:
             self.check_store(store)
         self.checked_stores = len(self.model.stores)
         return stores
+
+    def read_accumulators(self):
+        """Every accumulator row, read by hierarchy from the flop RAMs, as (forces, overflow) by atom.
+
+        The block's state is only read, so this can be called in a stopped
+        state that firmware cannot see through STORE_FORCES.
+        """
+        banks = self.cfg["banks"]
+        rows = self.cfg["capacity"] // banks
+        forces = np.zeros((banks * rows, 3), dtype=np.int64)
+        overflow = np.zeros((banks * rows, 3), dtype=bool)
+        for bank in range(banks):
+            storage = self.dut.u_scatter.g_bank[bank].u_accum.u_ram.g_flop.mem_reg
+            for row in range(rows):
+                value = storage[row].value
+                assert value.is_resolvable, "accumulator bank %d row %d holds unknown bits" % (bank, row)
+                word = value.to_unsigned()
+                atom = row * banks + bank
+                for axis in range(3):
+                    field = word >> (ACCUM_FORCE_BITS * axis) & ((1 << ACCUM_FORCE_BITS) - 1)
+                    forces[atom, axis] = field - (field >> (ACCUM_FORCE_BITS - 1) << ACCUM_FORCE_BITS)
+                    overflow[atom, axis] = bool(word >> (ACCUM_FLAGS_LSB + axis) & 1)
+        return forces, overflow
 
     def check_write_regions(self):
         for address, strobe in self.write_log:

@@ -851,7 +851,9 @@ async def import_and_run_back_to_back(dut):
     part = bank0_list(nlist, 40)
     address, lists, npairs = scenario.write_list(env.memory, env.alloc, part)
     run = image.run_pairs(address, lists, npairs)
-    list_region = [(address, address + 2 * (2 * lists + npairs) + image.BEAT_BYTES)]
+    # The list is read in whole beats, and the import's buffers may follow
+    # its last beat at once.
+    list_region = [(address, address + image.beats(2 * (2 * lists + npairs)) * image.BEAT_BYTES)]
     env.log.info("bank 0 list: %d lists, %d pairs", lists, npairs)
     bank = [a for a in range(ATOMS) if a % BANKS == 0]
 

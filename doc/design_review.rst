@@ -105,8 +105,9 @@ the read slots, the import unit, the scatter unit and the engine.
           1,024 records hangs                                                       read-ahead held during an import                                   DMA checker slot limits
    DR-H2  a mid-import error gives INDEX on one seed and AXI_READ on      medium    every landed beat carries its response; positions judged in        halo_import test_read_errors and test_bad_index_words (random
           another, and a SLVERR index beat with zero data adds records              order once both beats are present; first failing position          landing order); top_halo import_read_errors and
-          to atom 0                                                                 stops, ranked AXI_READ, LIST_FORMAT, INDEX                         import_index_errors on three latency settings, accumulators
-                                                                                                                                                       read back after the stop; model test_walk_stop_rules
+          to atom 0                                                                 stops, ranked AXI_READ, LIST_FORMAT, INDEX                         import_index_errors (seven of its cases on three latency
+                                                                                                                                                       settings), accumulators read back after the stop; model
+                                                                                                                                                       test_walk_stop_rules
    DR-H3  index list [7, 7], flagged record then clean record: the        medium    every update carries its overflow bits, ORed with the base         top_halo import_adds (same atom at distances 1 to 6, flagged
           combined write carries the flags read before the first write              word's flags in the add stage, forwarded rows included (the        then clean and clean then flagged); formal vmd_accum_bank-prove
           and loses the overflow bit                                                accumulator bank already did so for i totals)                      with free incoming flags and its covers at distances 1 to 5

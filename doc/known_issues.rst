@@ -19,7 +19,8 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    ====  ==============================================  ================================================================
    K4    the full 4,096-atom steps are not part of       they take about half an hour on the simulator, so CI runs reduced
          ``make test``                                   boxes of 768 and 820 atoms and ``make test-full`` runs the full
-                                                         ones in all three box shapes (Verification, section 3.2)
+                                                         ones in all three box shapes and the four-region decompositions
+                                                         (Verification, section 3.2)
    K6    the streamer deals on counts that leave out     keeps the header decode off the comparison path, and dealing
          the pops of the same cycle                      does not change any result
    K7    one-entry lists issue at about 8 cycles per     no target covers it, and water-box lists are about 100 entries
@@ -44,9 +45,8 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K19   no checker asserts the box values of a run      the run-set checker covers the table top and floor only. The
          register set                                    sampled box and off-diagonal values are checked by the
                                                          descriptor engine's unit tests
-   K20   halo forces, on-chip neighbor lists, charge     later work of the requirements, built one feature at a time after
-         spreading and per-group accumulators are not    triclinic boxes
-         built
+   K20   on-chip neighbor lists, charge spreading and    later work of the requirements, built one feature at a time after
+         per-group accumulators are not built            halo export and import
    K21   the routed force pipeline is not proved equal   both attempts ended without an answer when their budgets ran out:
          to its RTL                                      90 minutes on a loaded machine (3,224 compare points undecided, in
                                                          the kernel lanes' multiplier registers and the type table index)
@@ -54,4 +54,19 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          undecided, Verification, section 7.2). The layout resized the
                                                          multipliers and swapped their pins, which release 1.0's proof
                                                          already needed 58 minutes for
+   K22   accumulators after an error stop are not        the ring stays stopped until an abort, which clears them, so the
+         visible to firmware                             specification's rule that an import keeps exactly the records
+                                                         before its failing position, and that a refused export clears
+                                                         nothing, is checked by reading the accumulator RAMs of the
+                                                         simulated block (``top_halo``), with the RAMs in flops only
+   K23   an export cut short by a write error may have   the rows it read before the error response are zero and the rest
+         cleared part of its range                       intact. The model clears none, and ``top_halo`` accepts either
+                                                         value for each row of the range. Only an abort, which clears every
+                                                         accumulator, leaves the stopped state
+   K24   the model marks an overflow bit as unknown      the model treats all adds since the last clear as unordered, so a
+         once an import can have brought a wrapped sum   bit that is certainly set can become unknown, and tests compare
+         back into range                                 only the bits the model knows. No water-box case overflows
+   K25   the engine's run-start state moves to the       found by reading the RTL. Every error raised during a run start
+         error wait with ``run_valid`` still high when   is taken at once, so no test reaches the path, and a start
+         an error is not taken at once                   handshake there would hand over a run the engine does not record
    ====  ==============================================  ================================================================

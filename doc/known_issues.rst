@@ -29,7 +29,7 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          and 0 ps (large) by the synthesis estimate      stage of the force pipeline, the large build's the signed term
                                                          stage of the triclinic geometry, each with one 16x16 partial
                                                          product or one 32-bit add, the limit the plan allows. The unit
-                                                         layout of the force pipeline has 375 ps of setup slack at the
+                                                         layout of the force pipeline has 359 ps of setup slack at the
                                                          slow corner
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
@@ -47,13 +47,6 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          descriptor engine's unit tests
    K20   on-chip neighbor lists, charge spreading and    later work of the requirements, built one feature at a time after
          per-group accumulators are not built            halo export and import
-   K21   the routed force pipeline is not proved equal   both attempts ended without an answer when their budgets ran out:
-         to its RTL                                      90 minutes on a loaded machine (3,224 compare points undecided, in
-                                                         the kernel lanes' multiplier registers and the type table index)
-                                                         and 64 minutes with five threads on a quieter machine (3,405
-                                                         undecided, Verification, section 7.2). The layout resized the
-                                                         multipliers and swapped their pins, which release 1.0's proof
-                                                         already needed 58 minutes for
    K22   accumulators after an error stop are not        the ring stays stopped until an abort, which clears them, so the
          visible to firmware                             specification's rule that an import keeps exactly the records
                                                          before its failing position, and that a refused export clears

@@ -753,7 +753,7 @@ picoseconds and times in minutes, synthesis included.
    ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
    Unit                    Size         Cells    Macros  WC setup  WC hold  BC setup  BC hold  DRC    Minutes  Result
    ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
-   vmd_force_pipe          small build  157,967  10      375.1     23.8     1284.2    15.8     0      15.3     pass
+   vmd_force_pipe          small build  166,822  10      359.0     22.9     1306.7    13.6     0      13.4     pass
    vmd_list_streamer       small build  135,069  0       554.0     21.5     1265.4    14.2     0      11.1     pass
    vmd_scatter             4 banks      58,740   48      716.1     32.6     1261.9    20.6     0      4.9      pass
    vmd_dma                 small build  55,461   16      1023.5    29.2     1314.7    1.5      0      4.9      pass
@@ -776,10 +776,11 @@ wiring check finds no fault in any unit.
 
 Every row comes from the unit's own ``pnr-<unit>`` target, run two at a time
 with two cores each (``PNR_CORES=2``) on a shared eight-core machine, so the
-times depend on its load. The force pipeline row was run on the RTL with the
-skewed-box geometry (``PIPE_LAT`` of 44), the register block row on the RTL
-with the off-diagonal box registers, and both gather scheduler rows on the RTL
-whose drain wait follows that ``PIPE_LAT``. The list streamer, atom store and
+times depend on its load. The force pipeline row was run alone with four
+cores (``PNR_CORES=4``) on the RTL with the skewed-box geometry (``PIPE_LAT``
+of 44), with its sub-modules kept (section 7.2). The register block row was
+run on the RTL with the off-diagonal box registers, and both gather scheduler
+rows on the RTL whose drain wait follows that ``PIPE_LAT``. The list streamer, atom store and
 reduction unit did not change for triclinic boxes and were rerun with the new
 port timing. The scatter unit, DMA, descriptor engine and halo import unit
 rows come from the RTL with halo export and import, laid out one at a time.
@@ -787,6 +788,25 @@ The halo import unit keeps its 32-beat index buffer in eight
 ``fakeregfile_64x64`` macros. ``make pnr`` was not run in one piece. The
 ideal-timing column of the hold buffer table comes from the same targets run
 with the release 1.0 constraints.
+
+The force pipeline keeps its sub-modules through synthesis and layout, so
+that its routed netlist can be proved module by module. The same RTL laid out
+flat and with the modules kept is compared in the following table. Slacks are
+in picoseconds and times in minutes. Synthesis estimated 15 ps of setup slack
+flat and 26 ps with the modules kept.
+
+.. table:: Force pipeline layout, flat and with kept modules
+
+   ============  =======  ========  =======  ========  =======  ============  =======
+   Netlist       Cells    WC setup  WC hold  BC setup  BC hold  Hold buffers  Minutes
+   ============  =======  ========  =======  ========  =======  ============  =======
+   flat          157,967  375.1     23.8     1284.2    15.8     2,938         15.3
+   kept modules  166,822  359.0     22.9     1306.7    13.6     3,257         13.4
+   ============  =======  ========  =======  ========  =======  ============  =======
+
+Keeping the modules costs 16 ps of setup slack at the slow corner and 5.6% more
+cells, because buffers, clock trees and rebuilt logic stay on one side of
+every module port and all instances of a module share one layout.
 
 7.2 Equivalence
 ---------------
@@ -801,7 +821,7 @@ for the layouts of section 7.1 are given in the following table.
    ======================  ======  ========
    Unit                    Result  Time (s)
    ======================  ======  ========
-   vmd_force_pipe          failed  5,395
+   vmd_force_pipe          proved  189
    vmd_list_streamer       proved  84
    vmd_scatter             proved  31
    vmd_dma                 proved  25
@@ -814,17 +834,75 @@ for the layouts of section 7.1 are given in the following table.
    vmd_halo_import         proved  4
    ======================  ======  ========
 
-The force pipeline's proof ended without an answer when ``EQUIV_BUDGET`` (90
-minutes) ran out, with 3,224 compare points undecided. The points that the
-checker names lie in the partial-product registers of the force and energy
-multipliers of the kernel lanes and in the triangle index register of the
-type table. A proof of the synthesized netlist of the same run, given 40
-minutes and two threads, also ended without an answer (8,424 points
-undecided). A second attempt on the same routed netlist, with 64 minutes and
-five threads on a less loaded machine, also ended without an answer (3,405
-points undecided, in the same registers). The release 1.0 layout of the force
-pipeline was proved in 58 minutes. The routed force pipeline of this release
-is therefore not proved equal to its RTL, and ``make pnr`` fails on it.
+The flat netlist of the force pipeline could not be proved. Two attempts
+ended without an answer after 90 and 64 minutes, with 3,224 and 3,405 compare
+points undecided in the partial-product registers of the kernel lanes'
+multipliers and the triangle index register of the type table. The force
+pipeline is therefore proved module by module (Tools, section 7). Synthesis
+and layout keep its sub-modules with the ports of their text, and the layout
+gives all instances of a module one layout, so the routed netlist holds 39
+modules. These are the pipeline's own logic, which includes its i total FIFO,
+and one module for each set of parameters of every sub-module. Each is proved
+once against its RTL at those parameters, with the sub-modules below it as
+black boxes matched by instance name, so every module of the pipeline is
+covered by exactly one proof. The time in the first table covers all 39
+proofs and the references they need.
+
+The proofs are given in the following table. Instances counts the places of
+the module in the pipeline. Dead bits counts the port bits whose logic the
+layout removed because nothing reads them. An output bit of this kind is left
+out of its module's proof once its parent is shown not to read it. An input
+bit of this kind is tied to 0 in the netlist and left free in the RTL, which
+proves that the module never depends on it.
+
+.. table:: Module proofs of the routed force pipeline
+
+   ====================  ================================  =========  =========  ======  ========
+   Module                Parameters                        Instances  Dead bits  Result  Time (s)
+   ====================  ================================  =========  =========  ======  ========
+   vmd_force_pipe        -                                 1          0          proved  3
+   vmd_pipe_geom         -                                 1          3          proved  76
+   vmd_kernel_lane       SEL_W=1                           2          0          proved  2
+   vmd_kernel_lane       SEL_W=2                           1          0          proved  1
+   vmd_kernel_lane_step  BUNDLE_W=6                        4          0          proved  2
+   vmd_kernel_lane_step  BUNDLE_W=50                       4          0          proved  2
+   vmd_kernel_lane_step  BUNDLE_W=78                       4          0          proved  2
+   vmd_ram_1rw           ADDR_W=9, DEPTH=512, WIDTH=256    1          20         proved  1
+   vmd_ram_1rw           ADDR_W=10, DEPTH=1024, WIDTH=256  1          20         proved  1
+   vmd_ram_1rw           ADDR_W=12, DEPTH=2080, WIDTH=64   1          0          proved  5
+   vmd_type_table        -                                 1          0          proved  2
+   vmd_pipe_kmul         OUT_W=40                          3          0          proved  5
+   vmd_pipe_kmul         OUT_W=64                          3          1          proved  5
+   vmd_pipe_lanesum      -                                 1          39         proved  2
+   vmd_pipe_force        -                                 1          39         proved  8
+   vmd_pipe_virial       -                                 1          0          proved  16
+   vmd_pipe_acc64        -                                 7          0          proved  2
+   vmd_pipe_isum         -                                 1          0          proved  2
+   vmd_pipe_delay        RESET=1, STAGES=1, WIDTH=1        2          0          proved  1
+   vmd_pipe_delay        RESET=1, STAGES=6, WIDTH=3        2          0          proved  1
+   vmd_pipe_delay        RESET=1, STAGES=13, WIDTH=3       1          0          proved  1
+   vmd_pipe_delay        RESET=1, STAGES=16, WIDTH=3       1          0          proved  1
+   vmd_pipe_delay        STAGES=3, WIDTH=144               1          0          proved  1
+   vmd_pipe_delay        STAGES=3, WIDTH=147               1          0          proved  1
+   vmd_pipe_delay        STAGES=4, WIDTH=87                1          0          proved  2
+   vmd_pipe_delay        STAGES=5, WIDTH=3                 1          0          proved  1
+   vmd_pipe_delay        STAGES=6, WIDTH=96                1          1          proved  1
+   vmd_pipe_delay        STAGES=7, WIDTH=87                1          1          proved  2
+   vmd_pipe_delay        STAGES=13, WIDTH=12               1          9          proved  1
+   vmd_pipe_delay        STAGES=13, WIDTH=64               1          1          proved  2
+   vmd_pipe_delay        STAGES=16, WIDTH=7                1          0          proved  1
+   vmd_pipe_delay        STAGES=18, WIDTH=87               1          0          proved  2
+   vmd_pipe_delay        STAGES=22, WIDTH=19               1          0          proved  1
+   vmd_pipe_delay        STAGES=25, WIDTH=32               1          0          proved  1
+   vmd_pipe_delay        STAGES=27, WIDTH=1                1          0          proved  1
+   vmd_pipe_delay        STAGES=35, WIDTH=1                1          0          proved  1
+   vmd_pipe_delay        STAGES=41, WIDTH=14               1          0          proved  1
+   vmd_pipe_delay        STAGES=42, WIDTH=1                1          0          proved  2
+   vmd_pipe_delay        STAGES=43, WIDTH=14               1          0          proved  1
+   ====================  ================================  =========  =========  ======  ========
+
+Every proof ended with an answer well inside ``EQUIV_BUDGET``, so no open tool
+stands in for any of them.
 
 7.3 Gate-level simulation
 -------------------------

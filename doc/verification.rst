@@ -680,8 +680,8 @@ top-level models, and took 24 minutes on 8 cores shared with other jobs.
 7.1 Unit layouts
 ----------------
 
-The small build synthesizes to about 745,000 cells (``make gates``) and the
-large build to about 2.95 million (``make synth``), so the block is laid out
+The small build synthesizes to about 820,000 cells (``make gates``) and the
+large build to about 3.19 million (``make synth``), so the block is laid out
 unit by unit. ``make pnr`` synthesizes each unit alone with the block's
 constraints and lays it out with the stock OpenROAD-flow-scripts flow from the
 one configuration in ``pnr/``, on ASAP7 at the slow (WC) and fast (BC) corners
@@ -924,9 +924,9 @@ code and compares every byte of the 512 force records and the trailer with
 the model.
 
 The results of ``make gates`` are given in the following table. The small
-build synthesized to 741,000 cells in 2 minutes on a lightly loaded machine,
-and the simulation took 12 s, compile included. The step ends with the fence
-interrupt 3,476 cycles after the first register write.
+build synthesized to 820,000 cells in 4 minutes on a heavily loaded machine,
+and the simulation took 38 s, compile included. The step ends with the fence
+interrupt 3,480 cycles after the first register write.
 
 .. table:: Gate-level cases
 

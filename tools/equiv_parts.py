@@ -180,6 +180,12 @@ def dead_ports(netlist):
                         dead_pins[parent.name].append((instance, port, len(inside) - 1 - index, len(inside), net))
                     if kind == "output" and not child.driven(bit) and parent.readers[net]:
                         problems.append(f"{parent.name}: {instance}.{bit} is read but has no driver")
+
+    # A net that is tied for the proof may feed nothing but such pins
+    for parent, pins in dead_pins.items():
+        for net, count in collections.Counter(net for *_, net in pins).items():
+            if netlist[parent].readers[net] > count:
+                problems.append(f"{parent}: {net} has no driver and is read")
     return dead_inputs, dead_pins, problems
 
 

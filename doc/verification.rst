@@ -864,10 +864,10 @@ proves that the module never depends on it.
    vmd_pipe_geom         -                                 1          3          proved  76
    vmd_kernel_lane       SEL_W=1                           2          0          proved  2
    vmd_kernel_lane       SEL_W=2                           1          0          proved  1
-   vmd_kernel_lane_step  BUNDLE_W=6                        4          0          proved  2
-   vmd_kernel_lane_step  BUNDLE_W=50                       4          0          proved  2
-   vmd_kernel_lane_step  BUNDLE_W=78                       4          0          proved  2
-   vmd_ram_1rw           ADDR_W=9, DEPTH=512, WIDTH=256    1          20         proved  1
+   vmd_kernel_lane_step  BUNDLE_W=6                        6          0          proved  2
+   vmd_kernel_lane_step  BUNDLE_W=50                       6          0          proved  2
+   vmd_kernel_lane_step  BUNDLE_W=78                       6          0          proved  2
+   vmd_ram_1rw           ADDR_W=9, DEPTH=512, WIDTH=256    2          20         proved  1
    vmd_ram_1rw           ADDR_W=10, DEPTH=1024, WIDTH=256  1          20         proved  1
    vmd_ram_1rw           ADDR_W=12, DEPTH=2080, WIDTH=64   1          0          proved  5
    vmd_type_table        -                                 1          0          proved  2

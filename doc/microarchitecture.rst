@@ -574,6 +574,7 @@ build has a quarter of the pipeline and bank memories.
    electrostatic slots  1,024 x 256  1RW      4 ``fakeram7_256x256``                       16         64
    type table           2,080 x 64   1RW      2 ``fakeram7_2048x39``, 32 rows in flops     16         32
    landing RAM          256 x 512    1R1W     16 ``fakeregfile_128x64``, 2 deep, 8 wide    1          16
+   import index buffer  32 x 512     1R1W     8 ``fakeregfile_64x64``, half used              1          8
    ===================  ===========  =======  ===========================================  =========  ======
 
 11.2 Read data
@@ -600,6 +601,7 @@ Each unit takes the word in that cycle, as given in the following table.
    type table        type table        entry register, zero for a type not loaded
    accumulator bank  accumulator bank  base register of stage B, also the store read-out
    DMA               landing RAM       client buffer or loader register of the beat's client
+   halo import       index buffer      two-entry stage ahead of the word stage
    ================  ================  =====================================================
 
 The DMA reads a landing beat only when its client can take it in the next
@@ -662,9 +664,10 @@ record.
 12.3 Import unit
 ----------------
 
-The index buffer holds 32 beats of 513 bits (the beat and its read response),
-counting the beats in its RAM and in the two-entry stage ahead of the word
-stage. Space is taken when an index job is issued and given back when the word
+The index buffer holds 32 beats: a 32 x 512 1R1W RAM with the read response
+of each beat in a flop beside it, and a two-entry flop stage that takes the
+RAM's read data ahead of the word stage. The 32 beats count the beats in
+both. Space is taken when an index job is issued and given back when the word
 stage takes the last word of a beat. Record beats go into a two-entry buffer
 that keeps, for each of the two records, the low 48 bits of each component and
 the overflow bits, and the read response.

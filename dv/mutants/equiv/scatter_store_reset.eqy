@@ -22,10 +22,10 @@ memory_map
 [match vmd_scatter]
 gold-nomatch *.u_accum.b_store_reg,*.u_accum.c_base_reg,*.u_accum.c_valid_reg,*.u_accum.store_rd_*
 gold-nomatch *.u_accum.low_base,*.u_accum.d_low_next,*.u_accum.d_carry_next,*.u_accum.d_base_*_next
-gold-nomatch *.pair_hit,bank_store_*,rd_*_reg,hold_*_reg,pick_*,u_out_fifo.in_*,u_out_fifo.push
+gold-nomatch *.store_row,bank_store_*,rd_*_reg,hold_*,pick_*,u_out_fifo.in_*,u_out_fifo.push
 gate-nomatch *.u_accum.b_store_reg,*.u_accum.c_base_reg,*.u_accum.c_valid_reg,*.u_accum.store_rd_*
 gate-nomatch *.u_accum.low_base,*.u_accum.d_low_next,*.u_accum.d_carry_next,*.u_accum.d_base_*_next
-gate-nomatch *.pair_hit,bank_store_*,rd_*_reg,hold_*_reg,pick_*,u_out_fifo.in_*,u_out_fifo.push
+gate-nomatch *.store_row,bank_store_*,rd_*_reg,hold_*,pick_*,u_out_fifo.in_*,u_out_fifo.push
 
 [collect *]
 join *

@@ -558,16 +558,26 @@ counts as one. The table was committed before any run. A row leaves it only if
 it does not build or its line is gone, and later draws only add rows. Rows
 M31 to M34 were drawn for triclinic boxes, two in control and two in datapath
 units, from the lines added or changed since release 1.0 only
-(``mutants.py draw --since``). Rows whose text moved to another line are
-moved with it by ``mutants.py follow``. The following table lists the rows.
+(``mutants.py draw --since``). Rows M35 to M40 were drawn for halo export and
+import in the same way, three in control and three in datapath units, from
+the lines added or changed since release 1.1. The datapath units changed since
+release 1.1 only in constants, which the draw skips, so the new import unit
+(``vmd_halo_import``) was counted as a datapath unit and holds the three
+datapath rows. Rows whose text moved to another line are moved with it by
+``mutants.py follow``. Two rows were dropped because their lines are gone. M01
+stood in the scatter unit's store read-out, which was rewritten for the ranged
+read-out of exports, and M06 in the DMA's delivery order queue.
+
+The table holds 38 rows, 18 in control and 20 in datapath units. The
+following table lists them.
 
 .. csv-table:: Mutant table (deliberate test bugs)
    :file: ../dv/mutants/mutants.tsv
    :delim: tab
    :header-rows: 1
 
-The run kills 30 rows with failed test cases. Rows M07, M24, M28 and M30
-survive their tests and are proved equivalent with eqy, by the jobs in
+The run kills 32 rows with failed test cases. Rows M07, M24, M28, M30, M36 and
+M40 survive their tests and are proved equivalent with eqy, by the jobs in
 ``dv/mutants/equiv``, because the team's equivalence checker compares a
 netlist with its RTL and refused two RTL copies. No row is waived.
 ``make mutants`` runs the tests of the killed rows and the proofs, and fails
@@ -585,6 +595,49 @@ so no list is open afterwards, which the engine checker asserts
 (``a_drain_end``). M24 is equivalent at the scatter unit's ports but not at
 the accumulator bank's, because the store word it changes after reset is read
 only one cycle after a load.
+
+M36 changes the reset value of the table load slot, which the descriptor
+engine drives on ``tload_req_slot``. The slot differs only from reset until
+the first load starts, and then only while ``tload_req_valid`` is low. Every
+job request is a valid/ready handshake and the DMA takes the slot only with a
+valid request, so the job ``table_slot_reset`` compares the slot as the DMA
+reads it, masked with ``tload_req_valid`` by the wrapper
+``table_slot_taken.v``. Without the mask the same job fails. M40 changes the
+reset and drain value of the import unit's count of record beats still to
+request. The count is read only in the run state, which is entered only with
+a job start that loads it. Its job starts both sides from zeroed flops,
+because from an unknown start the proof of the record address registers did
+not finish in twenty minutes. The run time of pdr on those registers also
+varies widely between runs of the same model, so the job starts a run that
+takes over two minutes again. With the fault of M38 in place of M40 the same
+job fails.
+
+The scatter unit's read-out was rewritten for exports, so the job
+``scatter_store_reset`` keeps the new read-out in the piece proved with the
+bank registers: the bank selects and rows of each read (``rd_*_reg``,
+``hold_*``, ``pick_*``) and each bank's ``store_row``. With the names of the
+old read-out it fails on the output FIFO, because the upper bank select of a
+held read (``hold_up_sel``) is then cut loose from the bank that was read.
+
+In the last full run of ``make mutants``, on a machine shared with other
+jobs, 30 of the 32 tested rows were killed. M09 and M11 reached the
+wall-clock limit of their test modules after test cases had already failed on
+the cycle watchdog, which counts as no kill. Run again alone
+(``mutants.py run M09 M11``), both were killed. The proofs of that run are
+given in the following table, with the wall-clock time of each eqy job.
+
+.. table:: Equivalence proofs of the surviving rows
+
+   ===  ========================  ======  ========
+   Row  Job                       Result  Time (s)
+   ===  ========================  ======  ========
+   M07  window_first_tag          proved  175
+   M24  scatter_store_reset       proved  1153
+   M28  accum_forward_reset       proved  8
+   M30  type_table_extend         proved  9
+   M36  table_slot_reset          proved  10
+   M40  import_record_left_reset  proved  151
+   ===  ========================  ======  ========
 
 
 6. Coverage

@@ -29,17 +29,19 @@ COVERAGE_VERILATOR := verilator --cc --exe --vpi --prefix Vtop -o Vtop \
   --timescale $(SIM_TIMESCALE) -Wno-fatal -Wno-lint -Wno-style
 
 # Modules with the same toplevel and sources share one model, named after the
-# first of them
-coverage_same  = $(if $(filter-out $(TEST_$(1)),$(TEST_$(2)))$(filter-out $(TEST_$(2)),$(TEST_$(1))),,$(2))
-coverage_model = $(firstword $(foreach other,$(TEST_NAMES),$(call coverage_same,$(1),$(other))))
+# first of them. A module with access of its own has a model of its own.
+coverage_same  = $(if $(COVERAGE_ACCESS_$(2)),,$(if $(filter-out $(TEST_$(1)),$(TEST_$(2)))$(filter-out $(TEST_$(2)),$(TEST_$(1))),,$(2)))
+coverage_model = $(if $(COVERAGE_ACCESS_$(1)),$(1),$(firstword $(foreach other,$(TEST_NAMES),$(call coverage_same,$(1),$(other)))))
 
 # Tests of the whole block drive only its ports. Its inner signals stay
 # private and its modules apart, which shrinks the C++ of the large build to
 # a third, so that it compiles in minutes.
 coverage_access = $(or $(COVERAGE_ACCESS_$(1)),$(if $(filter unit,$(call test_build,$(1))),--public-flat-rw,--public-depth 1 -fno-inline))
 
-# Top-level modules that walk the design hierarchy see every scope
+# Top-level modules that walk the design hierarchy see every scope. The
+# directed halo module reads the accumulator RAMs after an error stop.
 COVERAGE_ACCESS_top_macros := --public-flat-rw
+COVERAGE_ACCESS_top_halo   := --public-flat-rw
 
 # Random start state drawn from SEED
 coverage_start  = $(if $(filter random,$(or $(START),$(START_$(1)))),+verilator+rand+reset+2 +verilator+seed+$(SEED))

@@ -647,8 +647,10 @@ The simulator counts no line or branch coverage, so ``make coverage`` runs
 every module of ``dv/tests/tests.mk`` a second time under Verilator, with line
 and branch coverage of ``rtl/``, the cover properties of the checkers and
 every assertion enabled. Modules with the same toplevel and sources share one
-model, so the small build is compiled twice (with and without the RAM macro
-models), the large build once and each unit testbench once. Every module runs
+model, so the small build is compiled three times (with and without the RAM
+macro models, and once with every scope visible for ``top_halo``, which reads
+the accumulator RAMs after an error stop), the large build once and each unit
+testbench once. Every module runs
 on ``SEED`` from its usual start state, and the counts of all modules are
 merged. A line or branch reached by any instance in any build counts as
 reached, so the figures cover both builds. The large build is run by
@@ -704,28 +706,44 @@ them now, or the reason they are excluded.
    ``c_all_banks`` (atom store)        excluded, see section 6.1
    ==================================  ================================================================
 
+The cover points of halo export and import, among them each stop cause of
+the import unit (``c_err_axi``, ``c_err_format`` and ``c_err_index`` of its
+checker), an export with an odd first atom and an odd count
+(``c_export_odd_first_odd_count`` of the scatter checker), the record client
+at 14 read slots and errored import beats in the DMA, are all reached in the
+run of section 6.3.
+
 6.3 Results
 -----------
 
-The figures of one run of ``make coverage`` with ``SEED=1``, in which all 147
-test cases passed and two full-box cases were skipped as in ``make test``, are
-given in the following table. The 7 lines not reached are in the descriptor
-engine (a drain of the fetch unit in two of its states and the default arms
-of two state machines), and the branch not reached is a carry select of the
-force stage.
+The figures of the run of ``make coverage`` with ``SEED=1`` in a clean-clone
+run of the continuous integration script, in which all 202 test cases passed
+and ten full-box cases were skipped as in ``make test``, are given in the
+following table. The 9 lines not reached are in the descriptor engine (a drain
+of the fetch unit in two of its states and the default arms of two state
+machines) and in the import unit (the carry into the upper 32 address bits of
+an index or record job, which needs a list that crosses a 4 GB boundary). The
+branches not reached are those two carries, the import unit's stop while its
+add register is still full, an EXPORT_FORCES that passes its range check with
+the atoms not loaded (which needs a LOAD_ATOMS cut short by an error and then
+an abort, because ``ATOM_COUNT`` is zero after reset), the sequencer's arm
+after that check, and a carry select of the force stage.
 
 .. table:: Coverage results
 
    ==========================================  ========  ==================  ===================
    Figure                                      Target    Measured            Make target
    ==========================================  ========  ==================  ===================
-   line coverage of ``rtl/``                   >= 90%    99.6% (2295/2302)   ``make coverage``
-   branch coverage of ``rtl/``                 >= 90%    99.8% (753/754)     ``make coverage``
-   cover points reached                        all       89 of 89            ``make coverage``
+   line coverage of ``rtl/``                   >= 90%    99.6% (2669/2678)   ``make coverage``
+   branch coverage of ``rtl/``                 >= 90%    99.3% (872/878)     ``make coverage``
+   cover points reached                        all       121 of 121          ``make coverage``
    ==========================================  ========  ==================  ===================
 
-The run takes about 64 CPU minutes, most of them in compiling the three
-top-level models, and took 24 minutes on 8 cores shared with other jobs.
+The whole continuous integration script (lint, test, elab, formal, mutants and
+coverage) took 62 minutes on an eight-core machine that was partly loaded by
+other jobs. The coverage step took 24 minutes, most of them in compiling the
+top-level models, and the mutant proofs about 20 minutes, most of them in the
+proof of the scatter unit's store read flag.
 
 7. Sign-off
 ===========

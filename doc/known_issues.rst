@@ -34,8 +34,11 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
                                                          it
-   K16   continuous integration may pass half an hour    the coverage models compile for about 60 CPU minutes, so a
-         on a two-core machine                           two-core machine needs over 30 minutes for coverage alone
+   K16   continuous integration takes about an hour      62 minutes in a clean-clone run on a partly loaded eight-core
+         on an eight-core machine, over the half hour    machine: the coverage models compile for about 60 CPU minutes,
+         it aims at                                      and the mutant proofs run one after another, the scatter unit's
+                                                         store read flag taking about 20 minutes. A two-core machine
+                                                         needs longer
    K17   the reference model keeps the fraction sign     the Interface Specification clears the sign of a zero component
          of a component whose distance is zero           and the RTL follows it. No force, energy or virial depends on it,
                                                          so no test can see the difference
@@ -62,4 +65,8 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K25   the engine's run-start state moves to the       found by reading the RTL. Every error raised during a run start
          error wait with ``run_valid`` still high when   is taken at once, so no test reaches the path, and a start
          an error is not taken at once                   handshake there would hand over a run the engine does not record
+   K26   an EXPORT_FORCES refused with NOT_LOADED is     it needs a LOAD_ATOMS cut short by an error, an abort and an
+         not tested                                      export inside the old ``ATOM_COUNT``, because ``ATOM_COUNT`` is
+                                                         zero after reset and the range check comes first. The branch is
+                                                         the one the coverage run misses in the engine's sequencer
    ====  ==============================================  ================================================================

@@ -25,8 +25,8 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          the pops of the same cycle                      does not change any result
    K7    one-entry lists issue at about 8 cycles per     no target covers it, and water-box lists are about 100 entries
          list                                            long
-   K14   the builds meet the clock by 4 ps (small)       the small build's latest path is a Horner or coefficient product
-         and 0 ps (large) by the synthesis estimate      stage of the force pipeline, the large build's the signed term
+   K14   the builds meet the clock by 125 ps (small)     the latest paths of both builds by the ideal-clock report are
+         and 9 ps (large) by the synthesis estimate      Horner product stages of the kernel lanes and the signed term
                                                          stage of the triclinic geometry, each with one 16x16 partial
                                                          product or one 32-bit add, the limit the plan allows. The unit
                                                          layout of the force pipeline has 359 ps of setup slack at the

@@ -8,6 +8,8 @@ import pytest
 from vmd_model import halo, image, model, numeric, scenario
 from vmd_model import system as water
 
+from test_model import Bench as ModelBench
+
 RING_SIZE = 256
 MASK48 = (1 << 48) - 1
 MASK64 = (1 << 64) - 1
@@ -16,28 +18,9 @@ MASK64 = (1 << 64) - 1
 # -----------------------------------------------------------------------------
 # Helpers
 # -----------------------------------------------------------------------------
-class Bench:
+class Bench(ModelBench):
     def __init__(self, build="small"):
-        self.memory = image.MemoryImage()
-        self.alloc = image.Allocator()
-        self.model = model.VmdModel(self.memory, build)
-        self.ring = scenario.Ring(self.memory, self.alloc.alloc(RING_SIZE * 32), RING_SIZE)
-        self.write("RING_BASE_LO", self.ring.base & 0xFFFFFFFF)
-        self.write("RING_BASE_HI", self.ring.base >> 32)
-        self.write("RING_SIZE", RING_SIZE)
-
-    def write(self, name, value):
-        assert self.model.write(model.OFFSET[name], value) == "OKAY"
-
-    def read(self, name):
-        value, _, resp = self.model.read(model.OFFSET[name])
-        assert resp == "OKAY"
-        return value
-
-    def submit(self, descs):
-        tail, placed = self.ring.put(descs)
-        self.write("RING_TAIL", tail)
-        return placed
+        super().__init__(build, RING_SIZE)
 
     def put_bytes(self, data):
         address = self.alloc.alloc(len(data))

@@ -17,14 +17,14 @@ RING_SIZE = 64
 # Helpers
 # -----------------------------------------------------------------------------
 class Bench:
-    def __init__(self, build="small"):
+    def __init__(self, build="small", ring_size=RING_SIZE):
         self.memory = image.MemoryImage()
         self.alloc = image.Allocator()
         self.model = model.VmdModel(self.memory, build)
-        self.ring = scenario.Ring(self.memory, self.alloc.alloc(RING_SIZE * 32), RING_SIZE)
+        self.ring = scenario.Ring(self.memory, self.alloc.alloc(ring_size * 32), ring_size)
         self.write("RING_BASE_LO", self.ring.base & 0xFFFFFFFF)
         self.write("RING_BASE_HI", self.ring.base >> 32)
-        self.write("RING_SIZE", RING_SIZE)
+        self.write("RING_SIZE", ring_size)
 
     def write(self, name, value):
         assert self.model.write(model.OFFSET[name], value) == "OKAY"

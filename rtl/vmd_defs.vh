@@ -66,6 +66,10 @@ localparam DESC_NPAIRS_W   = 32;
 localparam DESC_FIRST_LSB  = 128;
 localparam DESC_FIRST_W    = 32;
 localparam DESC_INDEX_LSB  = 192;
+localparam DESC_CELL_LSB   = 128;
+localparam DESC_EXCL_LSB   = 192;
+localparam DESC_EXCL_BIT   = 12;
+localparam DESC_BUILT_BIT  = 12;
 
 localparam OP_LOAD_ATOMS   = 8'h01;
 localparam OP_LOAD_TABLE   = 8'h02;
@@ -75,6 +79,7 @@ localparam OP_STORE_FORCES = 8'h05;
 localparam OP_FENCE        = 8'h06;
 localparam OP_EXPORT_FORCES = 8'h07;
 localparam OP_IMPORT_FORCES = 8'h08;
+localparam OP_BUILD_LIST   = 8'h09;
 
 // ----------------------------------------------------------------------------
 // Error causes
@@ -91,6 +96,7 @@ localparam CAUSE_LIST_FORMAT = 4'd7;
 localparam CAUSE_LIST_COUNT  = 4'd8;
 localparam CAUSE_AXI_READ    = 4'd9;
 localparam CAUSE_AXI_WRITE   = 4'd10;
+localparam CAUSE_LIST_FULL   = 4'd11;
 
 // ----------------------------------------------------------------------------
 // Neighbor list words and j FIFO entries
@@ -249,6 +255,57 @@ localparam FREC_FZ_LSB     = 128;
 localparam FREC_FLAGS_LSB  = 192;
 
 // ----------------------------------------------------------------------------
+// List builder: grid, cell table, exclusion rows, filter and lists
+// ----------------------------------------------------------------------------
+localparam GRID_DIM_W      = 7;
+localparam GRID_DIM_MAX    = 64;
+localparam GRID_AXIS_W     = 6;
+localparam CELLS_MAX       = 4096;
+localparam CELL_IDX_W      = 12;
+localparam CELL_CNT_W      = 13;
+localparam CELL_W          = 32;
+localparam CELL_FIRST_LSB  = 0;
+localparam CELL_COUNT_LSB  = 16;
+localparam CELLS_PER_BEAT  = 16;
+localparam REACH_W         = 2;
+localparam SHELL_ROWS_MAX  = 13;
+localparam EXCL_WORDS      = 32;
+localparam LB_LIST_MAX     = 256;
+localparam LB_LIST_WORDS   = 258;
+localparam LB_OUT_BEATS    = 16;
+localparam FILT_W          = 16;
+localparam FILT_TERM_SHIFT = 3;
+localparam FILT_DIST_SHIFT = 12;
+localparam FILT_R2_SHIFT   = 2;
+localparam FILT_CUT_BIAS   = 8;
+
+// Chunk tag, from the walker through the filter to the packer
+localparam LB_LEN_W        = 6;
+localparam LB_TAG_I_LSB    = 0;
+localparam LB_TAG_FIRST_BIT = 14;
+localparam LB_TAG_LAST_BIT = 15;
+localparam LB_TAG_END_BIT  = 16;
+localparam LB_TAG_A_START_LSB = 17;
+localparam LB_TAG_A_LEN_LSB = 31;
+localparam LB_TAG_B_START_LSB = 37;
+localparam LB_TAG_B_LEN_LSB = 51;
+localparam LB_TAG_W        = 57;
+localparam LB_CREDITS      = 32;
+
+// Grid register fields
+localparam GRID_NX_LSB     = 0;
+localparam GRID_NY_LSB     = 8;
+localparam GRID_NZ_LSB     = 16;
+localparam GRID_REACH_LSB  = 0;
+localparam GRID_PERIODIC_LSB = 8;
+localparam HOME_X_LSB      = 0;
+localparam HOME_Y_LSB      = 8;
+localparam HOME_Z_LSB      = 16;
+localparam GRID_SIZE_RESET = 32'h00010101;
+localparam GRID_CTRL_RESET = 32'h00000001;
+localparam LIST_CUTOFF2_RESET = 32'h00A3D70A;
+
+// ----------------------------------------------------------------------------
 // Register offsets
 // ----------------------------------------------------------------------------
 localparam REG_ID           = 12'h000;
@@ -289,6 +346,13 @@ localparam REG_ENERGY_HI    = 12'h0A4;
 localparam REG_BOX_BX       = 12'h0B0;
 localparam REG_BOX_CX       = 12'h0B4;
 localparam REG_BOX_CY       = 12'h0B8;
+localparam REG_GRID_SIZE    = 12'h0C0;
+localparam REG_GRID_CTRL    = 12'h0C4;
+localparam REG_HOME_LO      = 12'h0C8;
+localparam REG_HOME_HI      = 12'h0CC;
+localparam REG_LIST_CUTOFF2 = 12'h0D0;
+localparam REG_LIST_NLISTS  = 12'h0D4;
+localparam REG_LIST_NPAIRS  = 12'h0D8;
 
 localparam ID_VALUE         = 32'h564D4401;
 localparam CUTOFF2_RESET    = 32'h00A3D70A;
@@ -300,5 +364,6 @@ localparam IRQ_W            = 3;
 
 localparam LOADED_ATOMS_BIT = 0;
 localparam LOADED_TYPES_BIT = 1;
+localparam LOADED_LIST_BIT  = 2;
 localparam LOADED_SLOT_LSB  = 8;
 localparam LOADED_NTYPES_LSB = 16;

@@ -65,8 +65,4 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K25   the engine's run-start state moves to the       found by reading the RTL. Every error raised during a run start
          error wait with ``run_valid`` still high when   is taken at once, so no test reaches the path, and a start
          an error is not taken at once                   handshake there would hand over a run the engine does not record
-   K26   an EXPORT_FORCES refused with NOT_LOADED is     it needs a LOAD_ATOMS cut short by an error, an abort and an
-         not tested                                      export inside the old ``ATOM_COUNT``, because ``ATOM_COUNT`` is
-                                                         zero after reset and the range check comes first. The branch is
-                                                         the one the coverage run misses in the engine's sequencer
    ====  ==============================================  ================================================================

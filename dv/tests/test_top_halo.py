@@ -22,6 +22,7 @@ FORCE_MASK    = (1 << FORCE_BITS) - 1
 FORCE_HIGH    = (1 << (FORCE_BITS - 1)) - 1
 FORCE_LOW     = -(1 << (FORCE_BITS - 1))
 INDEX_FLAGS   = 1 << 14
+LOADED_ATOMS  = 1 << 0
 BIG_IMPORT    = 4096
 RATE_LATENCY  = 100
 RATE_OVERHEAD = 64
@@ -497,6 +498,71 @@ async def decode_fault_combinations(dut):
     for desc, cause, label in after_load:
         await expect_error(env, [image.fence(False), desc, image.fence(True)], cause, 1, label)
     env.check_stores()
+    await env.finish()
+
+
+def deposit_accumulators(env, rng):
+    """Random forces and overflow bits written into every accumulator row by hierarchy and into the model.
+
+    After an abort every accumulator is zero and the atoms are not loaded, so
+    no descriptor can make one nonzero. The rows are written directly to give
+    a refused export something that a clear would change. The bank checkers
+    keep their own copy of the rows, so a read-out of a written row also
+    fails the test.
+    """
+    banks = env.cfg["banks"]
+    capacity = env.cfg["capacity"]
+    forces = np.array([[rng.randrange(FORCE_LOW, FORCE_HIGH + 1) for _ in range(3)] for _ in range(capacity)],
+                      dtype=np.int64)
+    flags = np.array([[rng.random() < 0.25 for _ in range(3)] for _ in range(capacity)], dtype=bool)
+    for atom in range(capacity):
+        word = 0
+        for axis in range(3):
+            word |= (int(forces[atom, axis]) & FORCE_MASK) << (vmd_env.ACCUM_FORCE_BITS * axis)
+            word |= int(flags[atom, axis]) << (vmd_env.ACCUM_FLAGS_LSB + axis)
+        bank, row = atom % banks, atom // banks
+        env.dut.u_scatter.g_bank[bank].u_accum.u_ram.g_flop.mem_reg[row].value = word
+    env.model.accumulators.add(np.arange(capacity), forces, flags)
+    return forces, flags
+
+
+@cocotb.test()
+async def export_refused_not_loaded(dut):
+    """EXPORT_FORCES inside the ATOM_COUNT of an atom load cut short: NOT_LOADED, nothing written or cleared."""
+    env, box, nlist, buffers = await bench(dut, seed=74)
+    rng = env.rng
+
+    # a run leaves forces, then a reload of the same atoms fails on one beat
+    env.inject_read_error(buffers.atoms + 2048, buffers.atoms + 2112, vmd_env.RESP_SLVERR)
+    await expect_error(env, [short_run(buffers), image.load_atoms(buffers.atoms, box.count), image.fence(True)],
+                       model.CAUSE_AXI_READ, 1, "atom load cut short")
+    forces, _ = env.stopped_accumulators
+    assert forces.any(), "the run left no force before the failed load"
+    assert not env.model.atoms_loaded and env.model.atom_count == ATOMS, "model: atoms loaded or count changed"
+    loaded = await env.reg("LOADED")
+    atom_count = await env.reg("ATOM_COUNT")
+    assert not loaded & LOADED_ATOMS and atom_count == ATOMS, (
+        "after the abort LOADED 0x%x ATOM_COUNT %d" % (loaded, atom_count))
+
+    cases = [(0, ATOMS, True, "whole range, clear"), (ATOMS - 9, 9, True, "last atoms, clear"),
+             (37, 13, False, "middle, no clear")]
+    for first, count, clear, label in cases:
+        await env.wait_idle(20000)
+        await RisingEdge(dut.clk)
+        deposited, flags = deposit_accumulators(env, rng)
+        await ClockCycles(dut.clk, 2)
+        region = new_export(env, count)
+        region_bytes = image.export_bytes(count) + image.BEAT_BYTES
+        writes = await expect_error(env, [image.fence(False), image.export_forces(region, first, count, clear),
+                                          image.fence(True)], model.CAUSE_NOT_LOADED, 1, label)
+
+        # the refused export writes nothing and clears no row
+        assert not writes, "%s: %d writes, first at 0x%x" % (label, len(writes), writes[0][0])
+        assert untouched(env, region, region_bytes), "%s: region written" % label
+        forces, overflow = env.stopped_accumulators
+        rows = slice(first, first + count)
+        assert (forces[rows] == deposited[rows]).all() and (overflow[rows] == flags[rows]).all(), (
+            "%s: accumulators of the range changed" % label)
     await env.finish()
 
 

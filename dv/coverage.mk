@@ -24,7 +24,7 @@ COVERAGE_OPTIMIZE  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # only once. It is used where installed and changes only the build time.
 COVERAGE_CCACHE    := $(if $(shell command -v ccache),OBJCACHE=ccache)
 
-COVERAGE_VERILATOR := verilator --cc --exe --vpi --prefix Vtop -o Vtop \
+COVERAGE_VERILATOR := verilator --cc --exe --vpi --prefix Vtop -o Vtop --verilate-jobs $(JOBS) \
   --assert --coverage-line --coverage-user --x-assign unique --x-initial unique \
   --timescale $(SIM_TIMESCALE) -Wno-fatal -Wno-lint -Wno-style
 

@@ -158,6 +158,11 @@ test-full: $(VENV_STAMP)
 sched-model: $(VENV_STAMP)
 	PYTHONPATH=$(abspath dv/model) $(VENV)/bin/python dv/model/sched_cycle_model.py
 
+# Lane-slot rate of the list builder walk
+.PHONY: build-model
+build-model: $(VENV_STAMP)
+	PYTHONPATH=$(abspath dv/model) $(VENV)/bin/python dv/model/build_walk_rate.py
+
 clean:
 	rm -rf $(TEST_DIR)
 

@@ -6,7 +6,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import halo, image, numeric
+from . import build as builder, halo, image, numeric
 
 # -----------------------------------------------------------------------------
 # Builds and registers
@@ -43,7 +43,7 @@ REGISTERS = {
     0x050: ("FLOOR2", RW, 0, 0xFFFFFFFF),
     0x054: ("CLASS_MAP", RW, 0x005F3015, 0x00FFFFFF),
     0x058: ("FLAGS", W1C, 0, 0x00000003),
-    0x05C: ("LOADED", RO, 0, 0x007FFF03),
+    0x05C: ("LOADED", RO, 0, 0x007FFF07),
     0x060: ("ATOM_COUNT", RO, 0, 0x00007FFF),
     0x080: ("CNT_CTRL", W1P, 0, 0x00000001),
     0x084: ("CNT_BUSY", RO, 0, 0xFFFFFFFF),
@@ -58,6 +58,13 @@ REGISTERS = {
     0x0B0: ("BOX_BX", RW, 0, 0xFFFFFFFF),
     0x0B4: ("BOX_CX", RW, 0, 0xFFFFFFFF),
     0x0B8: ("BOX_CY", RW, 0, 0xFFFFFFFF),
+    0x0C0: ("GRID_SIZE", RW, 0x00010101, builder.GRID_SIZE_MASK),
+    0x0C4: ("GRID_CTRL", RW, 0x00000001, builder.GRID_CTRL_MASK),
+    0x0C8: ("HOME_LO", RW, 0, builder.HOME_MASK),
+    0x0CC: ("HOME_HI", RW, 0, builder.HOME_MASK),
+    0x0D0: ("LIST_CUTOFF2", RW, 0x00A3D70A, 0xFFFFFFFF),
+    0x0D4: ("LIST_NLISTS", RO, 0, 0xFFFFFFFF),
+    0x0D8: ("LIST_NPAIRS", RO, 0, 0xFFFFFFFF),
 }
 OFFSET = {name: offset for offset, (name, _, _, _) in REGISTERS.items()}
 COUNTERS = ("CNT_BUSY", "CNT_RUN", "CNT_ISSUE", "CNT_STALL_BANK", "CNT_STALL_EMPTY", "CNT_STALL_CREDIT",
@@ -86,10 +93,11 @@ CAUSE_LIST_FORMAT = 7
 CAUSE_LIST_COUNT  = 8
 CAUSE_AXI_READ    = 9
 CAUSE_AXI_WRITE   = 10
+CAUSE_LIST_FULL   = 11
 
 CAUSE_NAMES = {
     0: "NONE", 1: "BAD_OPCODE", 2: "RESERVED", 3: "MISALIGNED", 4: "RANGE", 5: "NOT_LOADED",
-    6: "INDEX", 7: "LIST_FORMAT", 8: "LIST_COUNT", 9: "AXI_READ", 10: "AXI_WRITE",
+    6: "INDEX", 7: "LIST_FORMAT", 8: "LIST_COUNT", 9: "AXI_READ", 10: "AXI_WRITE", 11: "LIST_FULL",
 }
 
 TYPES_MAX = 64
@@ -338,6 +346,24 @@ class RunRecord:
 
 
 @dataclass
+class BuildRecord:
+    descriptor_address: int
+    address: int
+    capacity: int
+    grid: object                 # build.Grid, None when RANGE stopped it
+    result: object               # build.BuildResult, None when RANGE stopped it
+    cause: int
+
+
+@dataclass
+class BuiltList:
+    """A completed BUILD_LIST, as RUN_PAIRS with built runs it."""
+    address: int
+    count: int
+    npairs: int
+
+
+@dataclass
 class ErrorRecord:
     cause: int
     address: int
@@ -481,6 +507,10 @@ class VmdModel:
         self.imports = []
         self.runs = []
         self.errors = []
+        self.builds = []
+        self.built = None
+        self.list_nlists = 0
+        self.list_npairs = 0
 
     def abort(self, runs_cut=0):
         """CTRL.ABORT. runs_cut counts runs the block started and the abort cut short."""
@@ -516,6 +546,7 @@ class VmdModel:
         value = int(self.atoms_loaded) | (int(self.types_loaded) << 1)
         for slot in range(SLOTS):
             value |= int(self.slot_loaded[slot]) << (8 + slot)
+        value |= int(self.built is not None) << 2
         return value | ((self.ntypes if self.types_loaded else 0) << 16)
 
     def write(self, offset, value, strobe=0xF):
@@ -566,6 +597,8 @@ class VmdModel:
             "ATOM_COUNT": self.atom_count,
             "ENERGY_LO": self.energy_register & MASK32,
             "ENERGY_HI": (self.energy_register >> 32) & MASK32,
+            "LIST_NLISTS": self.list_nlists,
+            "LIST_NPAIRS": self.list_npairs,
         }
         if name in known:
             if name.startswith("ENERGY") and not self.energy_register_known:
@@ -621,9 +654,15 @@ class VmdModel:
     def check(self, desc):
         """Decode checks of a descriptor, in cause-code order."""
         op = desc.opcode
+        if op == builder.OP_BUILD_LIST:
+            return self.check_build(desc)
         if op not in image.USED_BITS:
             return CAUSE_BAD_OPCODE
-        if desc.word & ~image.USED_BITS[op]:
+        built = op == image.OP_RUN_PAIRS and desc.flag(builder.BUILT_BIT)
+        used = image.USED_BITS[op] | ((1 << builder.BUILT_BIT) if built else 0)
+        if desc.word & ~used:
+            return CAUSE_RESERVED
+        if built and (desc.count or desc.address or desc.npairs):
             return CAUSE_RESERVED
         if op in image.HAS_ADDRESS and desc.address & 0x3F:
             return CAUSE_MISALIGNED
@@ -645,6 +684,8 @@ class VmdModel:
             needed = numeric.slots_in_use(self.regs["CLASS_MAP"])
             if not (self.atoms_loaded and self.types_loaded and all(self.slot_loaded[s] for s in needed)):
                 return CAUSE_NOT_LOADED
+            if built and self.built is None:
+                return CAUSE_NOT_LOADED
         if op == image.OP_STORE_FORCES and not self.atoms_loaded:
             return CAUSE_NOT_LOADED
 
@@ -655,6 +696,17 @@ class VmdModel:
             if not self.atoms_loaded:
                 return CAUSE_NOT_LOADED
         if op == image.OP_IMPORT_FORCES and not self.atoms_loaded:
+            return CAUSE_NOT_LOADED
+        return CAUSE_NONE
+
+    def check_build(self, desc):
+        """Decode checks of BUILD_LIST; the grid is checked when it is taken."""
+        capacity, list_address, cell_address, excl_address, excl = builder.descriptor_fields(desc)
+        if desc.word & ~builder.USED_BITS or (not excl and excl_address):
+            return CAUSE_RESERVED
+        if (list_address | cell_address | (excl_address if excl else 0)) & 0x3F:
+            return CAUSE_MISALIGNED
+        if not self.atoms_loaded:
             return CAUSE_NOT_LOADED
         return CAUSE_NONE
 
@@ -680,6 +732,8 @@ class VmdModel:
             cause = self.export_forces(desc, address)
         elif op == image.OP_IMPORT_FORCES:
             cause = self.import_forces(desc, address)
+        elif op == builder.OP_BUILD_LIST:
+            cause = self.build_list(desc, address)
         elif op == image.OP_FENCE:
             self.completed = (self.completed + self.since_fence + 1) & MASK32
             self.since_fence = 0
@@ -793,6 +847,8 @@ class VmdModel:
     def run_pairs(self, desc, address):
         run = self.run_registers(desc)
         self.runs_started += 1
+        if desc.flag(builder.BUILT_BIT):
+            desc = self.built
         parsed, cause = self.parse_list(desc)
         if cause:
             return cause
@@ -877,3 +933,51 @@ class VmdModel:
             flags = np.array([[bool(flag >> axis & 1) for axis in range(3)] for _, _, flag in adds], dtype=bool)
             self.accumulators.add(atoms, force, flags)
         return cause or CAUSE_NONE
+
+    # -------------------------------------------------------------------------
+    # List build
+    # -------------------------------------------------------------------------
+    def build_list(self, desc, address):
+        """BUILD_LIST once taken: the built list is dropped before the grid is checked."""
+        capacity, list_address, cell_address, excl_address, excl = builder.descriptor_fields(desc)
+        self.built = None
+        grid = builder.Grid.from_registers(self.regs["GRID_SIZE"], self.regs["GRID_CTRL"], self.regs["HOME_LO"],
+                                           self.regs["HOME_HI"])
+        if not grid.range_ok():
+            self.builds.append(BuildRecord(address, list_address, capacity, None, None, CAUSE_RANGE))
+            return CAUSE_RANGE
+        box6 = tuple(self.regs[name] for name in ("BOX_X", "BOX_Y", "BOX_Z", "BOX_BX", "BOX_CX", "BOX_CY"))
+        fc = builder.filter_setup(box6, self.regs["LIST_CUTOFF2"])
+
+        # cell table and exclusion rows as read, with their failing beats
+        ncells = grid.ncells
+        cell_beats = image.beats(4 * ncells)
+        cell_words = np.frombuffer(self.memory.read(cell_address, 4 * ncells), dtype="<u4")
+        cell_errors = frozenset(b for b in range(cell_beats)
+                                if self._read_fails(cell_address + image.BEAT_BYTES * b, image.BEAT_BYTES))
+        excl_row = None
+        row_errors = frozenset()
+        if excl:
+            def excl_row(atom):
+                row = self.memory.read(excl_address + builder.EXCL_ROW_BYTES * atom, builder.EXCL_ROW_BYTES)
+                return np.frombuffer(row, dtype="<u2").tolist()
+            if self.read_errors:
+                row_errors = frozenset(a for a in range(self.atom_count)
+                                       if self._read_fails(excl_address + builder.EXCL_ROW_BYTES * a,
+                                                           builder.EXCL_ROW_BYTES))
+
+        def write_fails(beat):
+            return self._write_fails(list_address + image.BEAT_BYTES * beat, image.BEAT_BYTES)
+
+        result = builder.build_list(grid, cell_words, self.atom_frac[:self.atom_count], fc, capacity, excl_row,
+                                    cell_errors, row_errors, write_fails)
+        if len(result.words):
+            self.memory.write(list_address, result.data())
+        cause = result.cause or CAUSE_NONE
+        self.builds.append(BuildRecord(address, list_address, capacity, grid, result, cause))
+        if cause:
+            return cause
+        self.built = BuiltList(list_address, result.nlists, result.npairs)
+        self.list_nlists = result.nlists
+        self.list_npairs = result.npairs
+        return CAUSE_NONE

@@ -141,7 +141,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # per-landing tests.
 FULL_TESTS   := top_step top_step_large top_triclinic_step top_triclinic_large \
                 top_halo_decomp top_halo_decomp_large
-FULL_JOBS    ?= 4
+FULL_JOBS    ?= $(JOBS)
 FULL_TIMEOUT ?= 3600
 
 .PHONY: test-full
@@ -196,7 +196,7 @@ include dv/coverage.mk
 # coarser timing of the whole, which gave 160 ps less slack on the small build.
 SYNTH_DIR      := $(BUILD_DIR)/synth
 SYNTH_SDC      := syn/vmd.sdc
-SYNTH_THREADS  ?= 4
+SYNTH_THREADS  ?= $(JOBS)
 SYNTH_RESET    := rst_n
 SYNTH_DEFINES  := $(MACRO_DEFINE)
 SYNTH_PLATFORM  = $(FLOW_HOME)/platforms/asap7

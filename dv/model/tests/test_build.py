@@ -874,7 +874,7 @@ def test_built_run_matches_host_list():
 def test_build_decode_checks():
     bench = Bench()
     cells = bench.put(bytes(64))
-    # NOT_LOADED ranks after the field checks
+    # NOT_LOADED ranks after the field checks, and after RANGE when both are found at the take
     cases = [
         (build.build_descriptor(0x1000, 10, cells, extra=1 << 8), model.CAUSE_RESERVED),
         (build.build_descriptor(0x1000, 10, cells, extra=1 << 13), model.CAUSE_RESERVED),
@@ -892,6 +892,11 @@ def test_build_decode_checks():
         assert bench.read("ERR_CAUSE") == cause, str(desc)
         assert bench.model.err_addr == bench.ring.address(placed[0])
         bench.clear_stop()
+
+    # both checks of a taken build fail: the lower cause code wins
+    bench.set_grid(build.Grid(0, 5, 5, 2, (False, True, True), (0, 0, 0), (0, 4, 4)), 0x00A3D70A)
+    bench.run([build.build_descriptor(0x1000, 10, cells)])
+    assert bench.read("ERR_CAUSE") == model.CAUSE_RANGE
 
 
 def test_run_built_checks():
@@ -930,8 +935,8 @@ def test_build_range_checks():
         bench.set_grid(grid, 0x00A3D70A)
         bench.run([build.build_descriptor(listed, capacity, table)])
         assert bench.read("ERR_CAUSE") == model.CAUSE_RANGE, grid
-        # the list is dropped when the build is taken, before the grid is checked
-        assert not bench.read("LOADED") & 4
+        # a refused build never starts, so the list built before it is kept
+        assert bench.read("LOADED") & 4
         assert bench.read("LIST_NLISTS") == good
         bench.clear_stop()
 

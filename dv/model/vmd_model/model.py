@@ -706,8 +706,6 @@ class VmdModel:
             return CAUSE_RESERVED
         if (list_address | cell_address | (excl_address if excl else 0)) & 0x3F:
             return CAUSE_MISALIGNED
-        if not self.atoms_loaded:
-            return CAUSE_NOT_LOADED
         return CAUSE_NONE
 
     def execute(self, address):
@@ -938,14 +936,16 @@ class VmdModel:
     # List build
     # -------------------------------------------------------------------------
     def build_list(self, desc, address):
-        """BUILD_LIST once taken: the built list is dropped before the grid is checked."""
+        """BUILD_LIST once taken: grid and atoms are checked, in cause-code order, before the build
+        starts, and a refused build keeps the list built before it."""
         capacity, list_address, cell_address, excl_address, excl = builder.descriptor_fields(desc)
-        self.built = None
         grid = builder.Grid.from_registers(self.regs["GRID_SIZE"], self.regs["GRID_CTRL"], self.regs["HOME_LO"],
                                            self.regs["HOME_HI"])
-        if not grid.range_ok():
-            self.builds.append(BuildRecord(address, list_address, capacity, None, None, CAUSE_RANGE))
-            return CAUSE_RANGE
+        refused = CAUSE_RANGE if not grid.range_ok() else CAUSE_NOT_LOADED if not self.atoms_loaded else None
+        if refused:
+            self.builds.append(BuildRecord(address, list_address, capacity, None, None, refused))
+            return refused
+        self.built = None
         box6 = tuple(self.regs[name] for name in ("BOX_X", "BOX_Y", "BOX_Z", "BOX_BX", "BOX_CX", "BOX_CY"))
         fc = builder.filter_setup(box6, self.regs["LIST_CUTOFF2"])
 

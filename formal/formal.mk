@@ -19,6 +19,7 @@ FORMAL_RUNS := \
   vmd_accum_bank-prove \
   vmd_accum_bank-cover \
   vmd_desc_engine-prove \
+  vmd_desc_engine-seq \
   vmd_scatter-queue_b2 \
   vmd_scatter-queue_b4 \
   vmd_scatter-cover_b2

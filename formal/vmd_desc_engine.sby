@@ -1,9 +1,12 @@
-# Descriptor engine proof of the import exclusion at the small build, with
-# every neighbour input free, by PDR. The sequencer invariants in the harness
-# make the property inductive.
+# Descriptor engine proofs at the small build by PDR. The import exclusion
+# takes the whole engine with every neighbour input free, and the sequencer
+# invariants in its harness make the property inductive. The run start
+# handshake takes the sequencer alone with the error map's outputs free, so
+# that it holds for an error of any rank in any cycle.
 
 [tasks]
 prove
+seq
 
 [options]
 mode prove
@@ -12,13 +15,16 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . vmd_desc_engine_fv.sv vmd_desc_engine.v vmd_desc_engine_fetch.v vmd_desc_engine_seq.v vmd_desc_engine_runs.v vmd_desc_engine_jobs.v vmd_desc_engine_errmap.v vmd_desc_engine_runset.v --top vmd_desc_engine_fv
-prep -top vmd_desc_engine_fv
+prove: read_slang -I . vmd_desc_engine_fv.sv vmd_desc_engine.v vmd_desc_engine_fetch.v vmd_desc_engine_seq.v vmd_desc_engine_runs.v vmd_desc_engine_jobs.v vmd_desc_engine_errmap.v vmd_desc_engine_runset.v --top vmd_desc_engine_fv
+prove: prep -top vmd_desc_engine_fv
+seq: read_slang -I . vmd_desc_engine_seq_fv.sv vmd_desc_engine_seq.v --top vmd_desc_engine_seq_fv
+seq: prep -top vmd_desc_engine_seq_fv
 flatten
 opt -full
 
 [files]
 vmd_desc_engine_fv.sv
+vmd_desc_engine_seq_fv.sv
 ../rtl/vmd_defs.vh
 ../rtl/vmd_desc_engine.v
 ../rtl/vmd_desc_engine_fetch.v

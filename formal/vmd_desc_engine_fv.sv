@@ -1,5 +1,5 @@
 // ============================================================================
-// vmd_desc_engine_fv.sv : proof harness for the import exclusion
+// vmd_desc_engine_fv.sv : proof harness for import exclusion and run starts
 // ============================================================================
 
 module vmd_desc_engine_fv (
@@ -19,6 +19,10 @@ module vmd_desc_engine_fv (
     cutoff2,
     floor2,
     class_map,
+    grid_size,
+    grid_ctrl,
+    home_lo,
+    home_hi,
     dfetch_req_ready,
     desc_valid,
     desc_data,
@@ -49,6 +53,12 @@ module vmd_desc_engine_fv (
     imp_err_valid,
     imp_err_cause,
     imp_idle,
+    lb_done,
+    lb_err_valid,
+    lb_err_cause,
+    lb_nlists,
+    lb_npairs,
+    lb_idle,
     sweep_busy,
     store_busy,
     scatter_idle,
@@ -85,6 +95,10 @@ module vmd_desc_engine_fv (
   input logic [R2_W-1:0] cutoff2;
   input logic [R2_W-1:0] floor2;
   input logic [CMAP_W-1:0] class_map;
+  input logic [31:0] grid_size;
+  input logic [31:0] grid_ctrl;
+  input logic [31:0] home_lo;
+  input logic [31:0] home_hi;
   input logic dfetch_req_ready;
   input logic desc_valid;
   input logic [BEAT_W-1:0] desc_data;
@@ -115,6 +129,12 @@ module vmd_desc_engine_fv (
   input logic imp_err_valid;
   input logic [CAUSE_W-1:0] imp_err_cause;
   input logic imp_idle;
+  input logic lb_done;
+  input logic lb_err_valid;
+  input logic [CAUSE_W-1:0] lb_err_cause;
+  input logic [DESC_COUNT_W-1:0] lb_nlists;
+  input logic [DESC_NPAIRS_W-1:0] lb_npairs;
+  input logic lb_idle;
   input logic sweep_busy;
   input logic store_busy;
   input logic scatter_idle;
@@ -174,6 +194,15 @@ module vmd_desc_engine_fv (
   logic [        ADDR_W-1:0] imp_idx_addr;
   logic [        ATOM_W-1:0] store_first;
   logic                      store_trailer;
+  logic [  DESC_COUNT_W-1:0] list_nlists;
+  logic [ DESC_NPAIRS_W-1:0] list_npairs;
+  logic                      lb_start;
+  logic [        ADDR_W-1:0] lb_list_addr;
+  logic [  DESC_COUNT_W-1:0] lb_capacity;
+  logic [        ADDR_W-1:0] lb_cell_addr;
+  logic [        ADDR_W-1:0] lb_excl_addr;
+  logic                      lb_excl;
+  logic                      lb_drain;
   logic                      sweep_start;
   logic                      store_start;
   logic [    ATOM_CNT_W-1:0] store_count;
@@ -203,6 +232,10 @@ module vmd_desc_engine_fv (
       .cutoff2          (cutoff2),
       .floor2           (floor2),
       .class_map        (class_map),
+      .grid_size        (grid_size),
+      .grid_ctrl        (grid_ctrl),
+      .home_lo          (home_lo),
+      .home_hi          (home_hi),
       .status_busy      (status_busy),
       .status_abort_busy(status_abort_busy),
       .status_stopped   (status_stopped),
@@ -218,6 +251,8 @@ module vmd_desc_engine_fv (
       .runs_started     (runs_started),
       .loaded           (loaded),
       .atom_count       (atom_count),
+      .list_nlists      (list_nlists),
+      .list_npairs      (list_npairs),
       .evt_run_active   (evt_run_active),
       .evt_gap_reset    (evt_gap_reset),
       .dfetch_req_valid (dfetch_req_valid),
@@ -283,6 +318,19 @@ module vmd_desc_engine_fv (
       .imp_idle         (imp_idle),
       .store_first      (store_first),
       .store_trailer    (store_trailer),
+      .lb_start         (lb_start),
+      .lb_list_addr     (lb_list_addr),
+      .lb_capacity      (lb_capacity),
+      .lb_cell_addr     (lb_cell_addr),
+      .lb_excl_addr     (lb_excl_addr),
+      .lb_excl          (lb_excl),
+      .lb_drain         (lb_drain),
+      .lb_done          (lb_done),
+      .lb_err_valid     (lb_err_valid),
+      .lb_err_cause     (lb_err_cause),
+      .lb_nlists        (lb_nlists),
+      .lb_npairs        (lb_npairs),
+      .lb_idle          (lb_idle),
       .sweep_start      (sweep_start),
       .sweep_busy       (sweep_busy),
       .store_start      (store_start),
@@ -361,12 +409,17 @@ module vmd_desc_engine_fv (
     if (!init_reg) assert (drain_reg == (state == ST_DRAIN));
   end
 
-  // A run start request is held only while starting, waiting on an error, or
-  // in the first drain cycle
+  // A run start request is held only while starting or in the first drain
+  // cycle
   always_comb begin
     if (!init_reg)
-      assert (!run_valid_reg || state == ST_RUN_START || state == ST_ERR_WAIT ||
-        (state == ST_DRAIN && drain_age == 3'd0));
+      assert (!run_valid_reg || state == ST_RUN_START || (state == ST_DRAIN && drain_age == 3'd0));
+  end
+
+  // A run is handed over only in a handshake that the engine records, out of
+  // reset
+  always_comb begin
+    if (!init_reg && rst_n) assert (!(run_valid && u_dut.run_ready && !drain) || u_dut.run_start);
   end
 
 endmodule

@@ -20,6 +20,10 @@ module vmd_desc_engine (
     cutoff2,
     floor2,
     class_map,
+    grid_size,
+    grid_ctrl,
+    home_lo,
+    home_hi,
     status_busy,
     status_abort_busy,
     status_stopped,
@@ -35,6 +39,8 @@ module vmd_desc_engine (
     runs_started,
     loaded,
     atom_count,
+    list_nlists,
+    list_npairs,
     evt_run_active,
     evt_gap_reset,
     dfetch_req_valid,
@@ -100,6 +106,19 @@ module vmd_desc_engine (
     imp_idle,
     store_first,
     store_trailer,
+    lb_start,
+    lb_list_addr,
+    lb_capacity,
+    lb_cell_addr,
+    lb_excl_addr,
+    lb_excl,
+    lb_drain,
+    lb_done,
+    lb_err_valid,
+    lb_err_cause,
+    lb_nlists,
+    lb_npairs,
+    lb_idle,
     sweep_start,
     sweep_busy,
     store_start,
@@ -159,6 +178,10 @@ module vmd_desc_engine (
   input wire [R2_W-1:0] cutoff2;
   input wire [R2_W-1:0] floor2;
   input wire [CMAP_W-1:0] class_map;
+  input wire [31:0] grid_size;
+  input wire [31:0] grid_ctrl;
+  input wire [31:0] home_lo;
+  input wire [31:0] home_hi;
 
   output wire status_busy;
   output wire status_abort_busy;
@@ -175,6 +198,8 @@ module vmd_desc_engine (
   output wire [31:0] runs_started;
   output wire [LOADED_W-1:0] loaded;
   output wire [ATOM_CNT_W-1:0] atom_count;
+  output wire [DESC_COUNT_W-1:0] list_nlists;
+  output wire [DESC_NPAIRS_W-1:0] list_npairs;
   output wire evt_run_active;
   output wire evt_gap_reset;
 
@@ -244,6 +269,20 @@ module vmd_desc_engine (
   output wire [ATOM_W-1:0] store_first;
   output wire store_trailer;
 
+  output wire lb_start;
+  output wire [ADDR_W-1:0] lb_list_addr;
+  output wire [DESC_COUNT_W-1:0] lb_capacity;
+  output wire [ADDR_W-1:0] lb_cell_addr;
+  output wire [ADDR_W-1:0] lb_excl_addr;
+  output wire lb_excl;
+  output wire lb_drain;
+  input wire lb_done;
+  input wire lb_err_valid;
+  input wire [CAUSE_W-1:0] lb_err_cause;
+  input wire [DESC_COUNT_W-1:0] lb_nlists;
+  input wire [DESC_NPAIRS_W-1:0] lb_npairs;
+  input wire lb_idle;
+
   output wire sweep_start;
   input wire sweep_busy;
   output wire store_start;
@@ -260,77 +299,102 @@ module vmd_desc_engine (
   // ==========================================================================
 
   // Queue head
-  wire [       QCNT_W-1:0] queue_count;
-  wire [       KIND_W-1:0] head_kind;
-  wire                     head_irq;
-  wire                     head_clear;
-  wire                     head_energy;
-  wire                     head_virial;
-  wire [   DESC_ARG_W-1:0] head_arg;
-  wire [ DESC_COUNT_W-1:0] head_count;
-  wire [       ADDR_W-1:0] head_addr;
+  wire [QCNT_W-1:0] queue_count;
+  wire [KIND_W-1:0] head_kind;
+  wire head_irq;
+  wire head_clear;
+  wire head_energy;
+  wire head_virial;
+  wire head_option;
+  wire [DESC_ARG_W-1:0] head_arg;
+  wire [DESC_COUNT_W-1:0] head_count;
+  wire [ADDR_W-1:0] head_addr;
   wire [DESC_NPAIRS_W-1:0] head_npairs;
-  wire [      CAUSE_W-1:0] head_cause;
-  wire [   RING_IDX_W-1:0] head_index;
-  wire [       ADDR_W-1:0] head_idx_addr;
+  wire [CAUSE_W-1:0] head_cause;
+  wire [RING_IDX_W-1:0] head_index;
+  wire [ADDR_W-1:0] head_idx_addr;
+  wire [ADDR_W-1:0] head_cell_addr;
 
   // List cursor and runs in flight
-  wire [       KIND_W-1:0] list_kind;
-  wire [      CAUSE_W-1:0] list_cause;
-  wire [       ADDR_W-1:0] list_addr;
-  wire [  JOB_BEATS_W-1:0] list_beats;
-  wire [       QCNT_W-1:0] list_offset;
-  wire [   LIST_TAG_W-1:0] list_seq;
-  wire [              1:0] inflight;
-  wire [              1:0] issued;
-  wire [              1:0] run_done;
-  wire                     start_tag;
-  wire                     older_tag;
-  wire [   RING_IDX_W-1:0] run_index0;
-  wire [   RING_IDX_W-1:0] run_index1;
-  wire [   LIST_TAG_W-1:0] run_seq0;
-  wire [   LIST_TAG_W-1:0] run_seq1;
+  wire [KIND_W-1:0] list_kind;
+  wire [CAUSE_W-1:0] list_cause;
+  wire list_option;
+  wire [ADDR_W-1:0] list_addr;
+  wire [JOB_BEATS_W-1:0] list_beats;
+  wire [QCNT_W-1:0] list_offset;
+  wire [LIST_TAG_W-1:0] list_seq;
+  wire [1:0] inflight;
+  wire [1:0] issued;
+  wire [1:0] run_done;
+  wire start_tag;
+  wire older_tag;
+  wire [RING_IDX_W-1:0] run_index0;
+  wire [RING_IDX_W-1:0] run_index1;
+  wire [LIST_TAG_W-1:0] run_seq0;
+  wire [LIST_TAG_W-1:0] run_seq1;
 
   // Load and store jobs
-  wire                     cursor_hold;
-  wire                     import_active;
-  wire                     load_active;
-  wire                     job_done;
-  wire                     atoms_loaded;
-  wire                     not_loaded_run;
-  wire [     NTYPES_W-1:0] ntypes;
+  wire cursor_hold;
+  wire import_active;
+  wire load_active;
+  wire job_done;
+  wire atoms_loaded;
+  wire not_loaded_run;
+  wire [NTYPES_W-1:0] ntypes;
+  wire list_built;
+  wire [ADDR_W-1:0] built_addr;
+  wire [JOB_BEATS_W-1:0] built_beats;
 
   // Sequence
-  wire                     drain_end;
-  wire                     abort_take;
-  wire                     pop;
-  wire                     run_start;
-  wire                     start_now;
-  wire                     nonrun_take;
-  wire                     abort_end;
-  wire                     running;
-  wire                     head_starting;
-  wire                     err_live;
-  wire                     err_pending;
-  wire [       RANK_W-1:0] err_rank;
-  wire [   RING_IDX_W-1:0] exec_index;
+  wire drain_end;
+  wire abort_take;
+  wire pop;
+  wire run_start;
+  wire start_now;
+  wire nonrun_take;
+  wire abort_end;
+  wire running;
+  wire head_starting;
+  wire err_live;
+  wire err_pending;
+  wire [RANK_W-1:0] err_rank;
+  wire [RING_IDX_W-1:0] exec_index;
 
   // Error map
-  wire                     mark_now;
-  wire [       QPTR_W-1:0] mark_offset;
-  wire                     new_wins;
-  wire                     new_at_once;
-  wire                     new_hold;
-  wire [      CAUSE_W-1:0] new_cause;
-  wire [       RANK_W-1:0] new_rank;
-  wire [   RING_IDX_W-1:0] new_index;
-  wire                     new_tag;
+  wire mark_now;
+  wire [QPTR_W-1:0] mark_offset;
+  wire new_wins;
+  wire new_at_once;
+  // Read by the bound checker only, since the sequencer holds every error
+  // raised in a run start
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire new_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CAUSE_W-1:0] new_cause;
+  wire [RANK_W-1:0] new_rank;
+  wire [RING_IDX_W-1:0] new_index;
+  wire new_tag;
+
+  // ==========================================================================
+  // Built list
+  // ==========================================================================
+
+  // A run of the built list reads the list of the last completed build with
+  // its counts. With no list built it reads nothing and fails at the head.
+  wire head_built = head_option && (head_kind == KIND_RUN);
+  wire cursor_built = list_option && (list_kind == KIND_RUN);
+  wire [DESC_COUNT_W-1:0] start_count = head_built ? list_nlists : head_count;
+  wire [DESC_NPAIRS_W-1:0] start_npairs = head_built ? list_npairs : head_npairs;
+  wire [ADDR_W-1:0] cursor_addr = cursor_built ? built_addr : list_addr;
+  wire [JOB_BEATS_W-1:0] cursor_beats = !cursor_built ? list_beats :
+      list_built ? built_beats : {JOB_BEATS_W{1'b0}};
+  wire run_not_loaded = not_loaded_run || (head_built && !list_built);
 
   // ==========================================================================
   // Run register sets
   // ==========================================================================
 
-  wire [        SLOTS-1:0] needed_slots;
+  wire [SLOTS-1:0] needed_slots;
 
   vmd_desc_engine_runset u_runset (
       .clk         (clk),
@@ -365,11 +429,15 @@ module vmd_desc_engine (
       .ring_size        (ring_size),
       .ring_tail        (ring_tail),
       .abort_req        (abort_req),
+      .grid_size        (grid_size),
+      .grid_ctrl        (grid_ctrl),
+      .home_lo          (home_lo),
+      .home_hi          (home_hi),
       .queue_count      (queue_count),
       .head_kind        (head_kind),
       .head_irq         (head_irq),
-      .head_count       (head_count),
-      .head_npairs      (head_npairs),
+      .head_count       (start_count),
+      .head_npairs      (start_npairs),
       .head_cause       (head_cause),
       .head_index       (head_index),
       .list_offset      (list_offset),
@@ -381,7 +449,7 @@ module vmd_desc_engine (
       .job_done         (job_done),
       .atoms_loaded     (atoms_loaded),
       .atom_count       (atom_count),
-      .not_loaded_run   (not_loaded_run),
+      .not_loaded_run   (run_not_loaded),
       .stream_idle      (stream_idle),
       .sched_idle       (sched_idle),
       .scatter_idle     (scatter_idle),
@@ -389,11 +457,11 @@ module vmd_desc_engine (
       .dma_idle         (dma_idle),
       .dma_wr_idle      (dma_wr_idle),
       .imp_idle         (imp_idle),
+      .lb_idle          (lb_idle),
       .tag_busy         (tag_busy),
       .sweep_busy       (sweep_busy),
       .new_wins         (new_wins),
       .new_at_once      (new_at_once),
-      .new_hold         (new_hold),
       .new_cause        (new_cause),
       .new_rank         (new_rank),
       .new_index        (new_index),
@@ -448,8 +516,8 @@ module vmd_desc_engine (
       .queue_count   (queue_count),
       .list_kind     (list_kind),
       .list_cause    (list_cause),
-      .list_addr     (list_addr),
-      .list_beats    (list_beats),
+      .list_addr     (cursor_addr),
+      .list_beats    (cursor_beats),
       .list_req_valid(list_req_valid),
       .list_req_ready(list_req_ready),
       .list_req_addr (list_req_addr),
@@ -488,10 +556,12 @@ module vmd_desc_engine (
       .head_kind       (head_kind),
       .head_clear      (head_clear),
       .head_arg        (head_arg),
-      .head_count      (head_count[IMPORT_COUNT_W-1:0]),
+      .head_count      (head_count),
       .head_addr       (head_addr),
       .head_first      (head_npairs[ATOM_W-1:0]),
       .head_idx_addr   (head_idx_addr),
+      .head_cell_addr  (head_cell_addr),
+      .head_excl       (head_option),
       .needed_slots    (needed_slots),
       .aload_req_valid (aload_req_valid),
       .aload_req_ready (aload_req_ready),
@@ -527,6 +597,15 @@ module vmd_desc_engine (
       .imp_rec_addr    (imp_rec_addr),
       .imp_idx_addr    (imp_idx_addr),
       .imp_done        (imp_done),
+      .lb_start        (lb_start),
+      .lb_list_addr    (lb_list_addr),
+      .lb_capacity     (lb_capacity),
+      .lb_cell_addr    (lb_cell_addr),
+      .lb_excl_addr    (lb_excl_addr),
+      .lb_excl         (lb_excl),
+      .lb_done         (lb_done),
+      .lb_nlists       (lb_nlists),
+      .lb_npairs       (lb_npairs),
       .scatter_idle    (scatter_idle),
       .cursor_hold     (cursor_hold),
       .import_active   (import_active),
@@ -536,7 +615,12 @@ module vmd_desc_engine (
       .run_not_loaded  (not_loaded_run),
       .ntypes          (ntypes),
       .loaded          (loaded),
-      .atom_count      (atom_count)
+      .atom_count      (atom_count),
+      .list_built      (list_built),
+      .built_addr      (built_addr),
+      .built_nlists    (list_nlists),
+      .built_npairs    (list_npairs),
+      .built_beats     (built_beats)
   );
 
   // ==========================================================================
@@ -553,6 +637,8 @@ module vmd_desc_engine (
       .list_err_tag  (list_err_tag),
       .imp_err_valid (imp_err_valid),
       .imp_err_cause (imp_err_cause),
+      .lb_err_valid  (lb_err_valid),
+      .lb_err_cause  (lb_err_cause),
       .err_live      (err_live),
       .running       (running),
       .head_starting (head_starting),
@@ -617,6 +703,7 @@ module vmd_desc_engine (
       .head_clear      (head_clear),
       .head_energy     (head_energy),
       .head_virial     (head_virial),
+      .head_option     (head_option),
       .head_arg        (head_arg),
       .head_count      (head_count),
       .head_addr       (head_addr),
@@ -624,8 +711,10 @@ module vmd_desc_engine (
       .head_cause      (head_cause),
       .head_index      (head_index),
       .head_idx_addr   (head_idx_addr),
+      .head_cell_addr  (head_cell_addr),
       .list_kind       (list_kind),
       .list_cause      (list_cause),
+      .list_option     (list_option),
       .list_addr       (list_addr),
       .list_beats      (list_beats)
   );
@@ -636,5 +725,6 @@ module vmd_desc_engine (
 
   assign status_runs = {1'b0, inflight[0]} + {1'b0, inflight[1]};
   assign evt_run_active = |(inflight & ~issued);
+  assign lb_drain = drain;
 
 endmodule

@@ -12,6 +12,8 @@ module vmd_desc_engine_errmap (
     list_err_tag,
     imp_err_valid,
     imp_err_cause,
+    lb_err_valid,
+    lb_err_cause,
     err_live,
     running,
     head_starting,
@@ -65,6 +67,8 @@ module vmd_desc_engine_errmap (
   input wire list_err_tag;
   input wire imp_err_valid;
   input wire [CAUSE_W-1:0] imp_err_cause;
+  input wire lb_err_valid;
+  input wire [CAUSE_W-1:0] lb_err_cause;
   input wire err_live;
   input wire running;
   input wire head_starting;
@@ -172,6 +176,10 @@ module vmd_desc_engine_errmap (
   // error it belongs to the descriptor executing alone.
   wire imp_hit = imp_err_valid && err_live;
 
+  // A list build reports its stop after its last write response, so a
+  // write error of the build always comes first.
+  wire lb_hit = lb_err_valid && err_live;
+
   assign mark_valid  = dma_hit && dma_mark && running;
   assign mark_offset = queue_pos[QPTR_W-1:0];
 
@@ -194,6 +202,12 @@ module vmd_desc_engine_errmap (
     end else if (imp_hit) begin
       new_err   = 1'b1;
       new_cause = imp_err_cause;
+      new_rank  = RANK_OLDER;
+      new_index = exec_index;
+      new_tag   = 1'b0;
+    end else if (lb_hit) begin
+      new_err   = 1'b1;
+      new_cause = lb_err_cause;
       new_rank  = RANK_OLDER;
       new_index = exec_index;
       new_tag   = 1'b0;

@@ -34,6 +34,7 @@ module vmd_desc_engine_fetch (
     head_clear,
     head_energy,
     head_virial,
+    head_option,
     head_arg,
     head_count,
     head_addr,
@@ -41,8 +42,10 @@ module vmd_desc_engine_fetch (
     head_cause,
     head_index,
     head_idx_addr,
+    head_cell_addr,
     list_kind,
     list_cause,
+    list_option,
     list_addr,
     list_beats
 );
@@ -62,6 +65,9 @@ module vmd_desc_engine_fetch (
   localparam LIST_BEATS_W = JOB_BEATS_W;
   localparam WORDS_W = DESC_COUNT_W + 2;
   localparam ADDR_HI_W = ADDR_W - BEAT_BYTES_LOG2;
+  localparam ENTRY_FLAGS_W = DESC_EXCL_BIT - DESC_IRQ_BIT + 1;
+  localparam CELL_HI_W = ADDR_W - DESC_NPAIRS_W;
+  localparam CELL_HI_LSB = DESC_CELL_LSB + DESC_NPAIRS_W;
   localparam [QCNT_W-1:0] QDEPTH_COUNT = QDEPTH;
 
   // Queue entry fields
@@ -70,7 +76,8 @@ module vmd_desc_engine_fetch (
   localparam E_CLEAR_BIT = E_IRQ_BIT + 1;
   localparam E_ENERGY_BIT = E_CLEAR_BIT + 1;
   localparam E_VIRIAL_BIT = E_ENERGY_BIT + 1;
-  localparam E_ARG_LSB = E_VIRIAL_BIT + 1;
+  localparam E_OPTION_BIT = E_VIRIAL_BIT + 1;
+  localparam E_ARG_LSB = E_OPTION_BIT + 1;
   localparam E_COUNT_LSB = E_ARG_LSB + DESC_ARG_W;
   localparam E_ADDR_LSB = E_COUNT_LSB + DESC_COUNT_W;
   localparam E_NPAIRS_LSB = E_ADDR_LSB + ADDR_HI_W;
@@ -78,7 +85,8 @@ module vmd_desc_engine_fetch (
   localparam E_CAUSE_LSB = E_BEATS_LSB + LIST_BEATS_W;
   localparam E_INDEX_LSB = E_CAUSE_LSB + CAUSE_W;
   localparam E_IDX_ADDR_LSB = E_INDEX_LSB + RING_IDX_W;
-  localparam ENTRY_W = E_IDX_ADDR_LSB + ADDR_HI_W;
+  localparam E_CELL_HI_LSB = E_IDX_ADDR_LSB + ADDR_HI_W;
+  localparam ENTRY_W = E_CELL_HI_LSB + CELL_HI_W;
 
   // Fetch states
   localparam FS_IDLE = 3'd0;
@@ -117,6 +125,7 @@ module vmd_desc_engine_fetch (
   output wire head_clear;
   output wire head_energy;
   output wire head_virial;
+  output wire head_option;
   output wire [DESC_ARG_W-1:0] head_arg;
   output wire [DESC_COUNT_W-1:0] head_count;
   output wire [ADDR_W-1:0] head_addr;
@@ -124,8 +133,10 @@ module vmd_desc_engine_fetch (
   output wire [CAUSE_W-1:0] head_cause;
   output wire [RING_IDX_W-1:0] head_index;
   output wire [ADDR_W-1:0] head_idx_addr;
+  output wire [ADDR_W-1:0] head_cell_addr;
   output wire [KIND_W-1:0] list_kind;
   output wire [CAUSE_W-1:0] list_cause;
+  output wire list_option;
   output wire [ADDR_W-1:0] list_addr;
   output wire [LIST_BEATS_W-1:0] list_beats;
 
@@ -316,12 +327,13 @@ module vmd_desc_engine_fetch (
   reg [                1:0] d1_valid_reg;
   reg [   2*RING_IDX_W-1:0] d1_index_reg;
   reg [       2*KIND_W-1:0] d1_kind_reg;
-  reg [                7:0] d1_flags_reg;
+  reg [2*ENTRY_FLAGS_W-1:0] d1_flags_reg;
   reg [   2*DESC_ARG_W-1:0] d1_arg_reg;
   reg [ 2*DESC_COUNT_W-1:0] d1_count_reg;
   reg [    2*ADDR_HI_W-1:0] d1_addr_reg;
   reg [2*DESC_NPAIRS_W-1:0] d1_npairs_reg;
   reg [    2*ADDR_HI_W-1:0] d1_idx_addr_reg;
+  reg [    2*CELL_HI_W-1:0] d1_cell_hi_reg;
   reg [      2*CAUSE_W-1:0] d1_cause_reg;
   reg [      2*WORDS_W-1:0] d1_words_reg;
 
@@ -335,6 +347,8 @@ module vmd_desc_engine_fetch (
       wire [ADDR_W-1:0] addr = desc[DESC_ADDR_LSB+:ADDR_W];
       wire [DESC_NPAIRS_W-1:0] npairs = desc[DESC_NPAIRS_LSB+:DESC_NPAIRS_W];
       wire [ADDR_W-1:0] idx_addr = desc[DESC_INDEX_LSB+:ADDR_W];
+      wire [CELL_HI_W-1:0] cell_hi = desc[CELL_HI_LSB+:CELL_HI_W];
+      wire option = desc[DESC_EXCL_BIT];
 
       wire is_atoms = (opcode == OP_LOAD_ATOMS);
       wire is_table = (opcode == OP_LOAD_TABLE);
@@ -344,24 +358,33 @@ module vmd_desc_engine_fetch (
       wire is_fence = (opcode == OP_FENCE);
       wire is_export = (opcode == OP_EXPORT_FORCES);
       wire is_import = (opcode == OP_IMPORT_FORCES);
+      wire is_build = (opcode == OP_BUILD_LIST);
       wire known = is_atoms || is_table || is_types || is_run || is_store || is_fence ||
-          is_export || is_import;
+          is_export || is_import || is_build;
+
+      // A run of the built list names no list of its own
+      wire built_fields = is_run && option && ((|count) || (|addr) || (|npairs));
 
       // Bits reserved for every opcode, then fields the opcode does not use.
-      // The npairs field carries first for an export.
-      wire reserved_common = (|desc[15:12]) || (|desc[31:23]) ||
-          (|desc[DESC_INDEX_LSB-1:DESC_FIRST_LSB+DESC_FIRST_W]);
-      wire reserved = reserved_common ||
+      // The npairs field carries first for an export and the low half of the
+      // cell table address for a list build, whose exclusion table address
+      // sits in the index field.
+      wire reserved_common = (|desc[15:DESC_EXCL_BIT+1]) || (|desc[31:23]);
+      wire reserved = reserved_common || built_fields ||
+          (option && !(is_run || is_build)) ||
+          ((|cell_hi) && !is_build) ||
           (desc[DESC_IRQ_BIT] && !is_fence) ||
           (desc[DESC_CLEAR_BIT] && !(is_store || is_export)) ||
           ((desc[DESC_ENERGY_BIT] || desc[DESC_VIRIAL_BIT]) && !is_run) ||
           ((|arg) && !(is_table || is_types)) ||
-          ((|count) && !(is_atoms || is_run || is_export || is_import)) ||
+          ((|count) && !(is_atoms || is_run || is_export || is_import || is_build)) ||
           ((|addr) && is_fence) ||
-          ((|npairs) && !(is_run || is_export)) ||
-          ((|idx_addr) && !is_import);
+          ((|npairs) && !(is_run || is_export || is_build)) ||
+          ((|idx_addr) && !(is_import || (is_build && option)));
       wire misaligned = (!is_fence && (|addr[BEAT_BYTES_LOG2-1:0])) ||
-          (is_import && (|idx_addr[BEAT_BYTES_LOG2-1:0]));
+          (is_import && (|idx_addr[BEAT_BYTES_LOG2-1:0])) ||
+          (is_build && (|npairs[BEAT_BYTES_LOG2-1:0])) ||
+          (is_build && option && (|idx_addr[BEAT_BYTES_LOG2-1:0]));
       wire atoms_over = (count > MAX_ATOMS) || (count == 0);
       wire slot_over = (arg >= SLOTS);
       wire types_over = (arg > TYPES_MAX) || (arg == 0);
@@ -390,12 +413,13 @@ module vmd_desc_engine_fetch (
           d1_index_reg[lane*RING_IDX_W+:RING_IDX_W] <=
               inject ? job_next_reg : {job_beat_index_reg[RING_IDX_W-1:1], lane == 1};
           d1_kind_reg[lane*KIND_W+:KIND_W] <= opcode[KIND_W-1:0];
-          d1_flags_reg[lane*4+:4] <= desc[DESC_VIRIAL_BIT:DESC_IRQ_BIT];
+          d1_flags_reg[lane*ENTRY_FLAGS_W+:ENTRY_FLAGS_W] <= desc[DESC_EXCL_BIT:DESC_IRQ_BIT];
           d1_arg_reg[lane*DESC_ARG_W+:DESC_ARG_W] <= arg;
           d1_count_reg[lane*DESC_COUNT_W+:DESC_COUNT_W] <= count;
           d1_addr_reg[lane*ADDR_HI_W+:ADDR_HI_W] <= addr[ADDR_W-1:BEAT_BYTES_LOG2];
           d1_npairs_reg[lane*DESC_NPAIRS_W+:DESC_NPAIRS_W] <= npairs;
           d1_idx_addr_reg[lane*ADDR_HI_W+:ADDR_HI_W] <= idx_addr[ADDR_W-1:BEAT_BYTES_LOG2];
+          d1_cell_hi_reg[lane*CELL_HI_W+:CELL_HI_W] <= cell_hi;
           d1_cause_reg[lane*CAUSE_W+:CAUSE_W] <= inject ? CAUSE_AXI_READ : cause;
           d1_words_reg[lane*WORDS_W+:WORDS_W] <= {1'b0, count, 1'b0} + {2'b00, npairs};
         end
@@ -425,6 +449,7 @@ module vmd_desc_engine_fetch (
         cause2 = CAUSE_RANGE;
       end
       push_entry[k*ENTRY_W+:ENTRY_W] = {
+        d1_cell_hi_reg[k*CELL_HI_W+:CELL_HI_W],
         d1_idx_addr_reg[k*ADDR_HI_W+:ADDR_HI_W],
         d1_index_reg[k*RING_IDX_W+:RING_IDX_W],
         cause2,
@@ -433,7 +458,7 @@ module vmd_desc_engine_fetch (
         d1_addr_reg[k*ADDR_HI_W+:ADDR_HI_W],
         d1_count_reg[k*DESC_COUNT_W+:DESC_COUNT_W],
         d1_arg_reg[k*DESC_ARG_W+:DESC_ARG_W],
-        d1_flags_reg[k*4+:4],
+        d1_flags_reg[k*ENTRY_FLAGS_W+:ENTRY_FLAGS_W],
         d1_kind_reg[k*KIND_W+:KIND_W]
       };
     end
@@ -484,21 +509,28 @@ module vmd_desc_engine_fetch (
   wire [ QPTR_W-1:0] cursor_ptr = rd_ptr_reg + list_offset[QPTR_W-1:0];
 
   assign queue_count = count_reg;
-  assign head_kind   = head[E_KIND_LSB+:KIND_W];
-  assign head_irq    = head[E_IRQ_BIT];
-  assign head_clear  = head[E_CLEAR_BIT];
+  assign head_kind = head[E_KIND_LSB+:KIND_W];
+  assign head_irq = head[E_IRQ_BIT];
+  assign head_clear = head[E_CLEAR_BIT];
   assign head_energy = head[E_ENERGY_BIT];
   assign head_virial = head[E_VIRIAL_BIT];
-  assign head_arg    = head[E_ARG_LSB+:DESC_ARG_W];
-  assign head_count  = head[E_COUNT_LSB+:DESC_COUNT_W];
-  assign head_addr   = {head[E_ADDR_LSB+:ADDR_HI_W], {BEAT_BYTES_LOG2{1'b0}}};
+  assign head_option = head[E_OPTION_BIT];
+  assign head_arg = head[E_ARG_LSB+:DESC_ARG_W];
+  assign head_count = head[E_COUNT_LSB+:DESC_COUNT_W];
+  assign head_addr = {head[E_ADDR_LSB+:ADDR_HI_W], {BEAT_BYTES_LOG2{1'b0}}};
   assign head_npairs = head[E_NPAIRS_LSB+:DESC_NPAIRS_W];
-  assign head_cause  = head[E_CAUSE_LSB+:CAUSE_W];
-  assign head_index  = head[E_INDEX_LSB+:RING_IDX_W];
+  assign head_cause = head[E_CAUSE_LSB+:CAUSE_W];
+  assign head_index = head[E_INDEX_LSB+:RING_IDX_W];
   assign head_idx_addr = {head[E_IDX_ADDR_LSB+:ADDR_HI_W], {BEAT_BYTES_LOG2{1'b0}}};
-  assign list_kind   = entry_reg[cursor_ptr][E_KIND_LSB+:KIND_W];
-  assign list_cause  = entry_reg[cursor_ptr][E_CAUSE_LSB+:CAUSE_W];
-  assign list_addr   = {entry_reg[cursor_ptr][E_ADDR_LSB+:ADDR_HI_W], {BEAT_BYTES_LOG2{1'b0}}};
-  assign list_beats  = entry_reg[cursor_ptr][E_BEATS_LSB+:LIST_BEATS_W];
+  assign head_cell_addr = {
+    head[E_CELL_HI_LSB+:CELL_HI_W],
+    head[E_NPAIRS_LSB+BEAT_BYTES_LOG2+:DESC_NPAIRS_W-BEAT_BYTES_LOG2],
+    {BEAT_BYTES_LOG2{1'b0}}
+  };
+  assign list_kind = entry_reg[cursor_ptr][E_KIND_LSB+:KIND_W];
+  assign list_cause = entry_reg[cursor_ptr][E_CAUSE_LSB+:CAUSE_W];
+  assign list_option = entry_reg[cursor_ptr][E_OPTION_BIT];
+  assign list_addr = {entry_reg[cursor_ptr][E_ADDR_LSB+:ADDR_HI_W], {BEAT_BYTES_LOG2{1'b0}}};
+  assign list_beats = entry_reg[cursor_ptr][E_BEATS_LSB+:LIST_BEATS_W];
 
 endmodule

@@ -16,6 +16,8 @@ module vmd_desc_engine_jobs (
     head_addr,
     head_first,
     head_idx_addr,
+    head_cell_addr,
+    head_excl,
     needed_slots,
     aload_req_valid,
     aload_req_ready,
@@ -51,6 +53,15 @@ module vmd_desc_engine_jobs (
     imp_rec_addr,
     imp_idx_addr,
     imp_done,
+    lb_start,
+    lb_list_addr,
+    lb_capacity,
+    lb_cell_addr,
+    lb_excl_addr,
+    lb_excl,
+    lb_done,
+    lb_nlists,
+    lb_npairs,
     scatter_idle,
     cursor_hold,
     import_active,
@@ -60,7 +71,12 @@ module vmd_desc_engine_jobs (
     run_not_loaded,
     ntypes,
     loaded,
-    atom_count
+    atom_count,
+    list_built,
+    built_addr,
+    built_nlists,
+    built_npairs,
+    built_beats
 );
 
   `include "vmd_defs.vh"
@@ -79,6 +95,8 @@ module vmd_desc_engine_jobs (
   localparam [KIND_W-1:0] KIND_STORE = OP_STORE_FORCES[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_EXPORT = OP_EXPORT_FORCES[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_IMPORT = OP_IMPORT_FORCES[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_BUILD = OP_BUILD_LIST[KIND_W-1:0];
+  localparam WORDS_W = DESC_COUNT_W + 2;
 
   localparam JS_IDLE = 3'd0;
   localparam JS_LOAD_REQ = 3'd1;
@@ -87,6 +105,13 @@ module vmd_desc_engine_jobs (
   localparam JS_STORE_REQ = 3'd4;
   localparam JS_STORE_WAIT = 3'd5;
   localparam JS_IMPORT = 3'd6;
+  localparam JS_BUILD = 3'd7;
+
+  // Steps of a list build after the builder is done
+  localparam BS_WAIT = 2'd0;
+  localparam BS_WORDS = 2'd1;
+  localparam BS_BEATS = 2'd2;
+  localparam BS_DONE = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -99,10 +124,12 @@ module vmd_desc_engine_jobs (
   input wire [KIND_W-1:0] head_kind;
   input wire head_clear;
   input wire [DESC_ARG_W-1:0] head_arg;
-  input wire [IMPORT_COUNT_W-1:0] head_count;
+  input wire [DESC_COUNT_W-1:0] head_count;
   input wire [ADDR_W-1:0] head_addr;
   input wire [ATOM_W-1:0] head_first;
   input wire [ADDR_W-1:0] head_idx_addr;
+  input wire [ADDR_W-1:0] head_cell_addr;
+  input wire head_excl;
   input wire [SLOTS-1:0] needed_slots;
 
   output wire aload_req_valid;
@@ -141,6 +168,16 @@ module vmd_desc_engine_jobs (
   output wire [ADDR_W-1:0] imp_rec_addr;
   output wire [ADDR_W-1:0] imp_idx_addr;
   input wire imp_done;
+
+  output wire lb_start;
+  output wire [ADDR_W-1:0] lb_list_addr;
+  output wire [DESC_COUNT_W-1:0] lb_capacity;
+  output wire [ADDR_W-1:0] lb_cell_addr;
+  output wire [ADDR_W-1:0] lb_excl_addr;
+  output wire lb_excl;
+  input wire lb_done;
+  input wire [DESC_COUNT_W-1:0] lb_nlists;
+  input wire [DESC_NPAIRS_W-1:0] lb_npairs;
   input wire scatter_idle;
 
   output wire cursor_hold;
@@ -152,6 +189,11 @@ module vmd_desc_engine_jobs (
   output wire [NTYPES_W-1:0] ntypes;
   output wire [LOADED_W-1:0] loaded;
   output wire [ATOM_CNT_W-1:0] atom_count;
+  output wire list_built;
+  output wire [ADDR_W-1:0] built_addr;
+  output wire [DESC_COUNT_W-1:0] built_nlists;
+  output wire [DESC_NPAIRS_W-1:0] built_npairs;
+  output wire [JOB_BEATS_W-1:0] built_beats;
 
   // ==========================================================================
   // Declarations
@@ -194,6 +236,25 @@ module vmd_desc_engine_jobs (
   reg [ADDR_W-1:0] imp_idx_addr_reg;
   reg imp_done_reg;
 
+  // List build job and the built list
+  reg lb_start_reg;
+  reg [ADDR_W-1:0] lb_list_addr_reg;
+  reg [DESC_COUNT_W-1:0] lb_capacity_reg;
+  reg [ADDR_W-1:0] lb_cell_addr_reg;
+  reg [ADDR_W-1:0] lb_excl_addr_reg;
+  reg lb_excl_reg;
+  reg [1:0] build_step_reg;
+  reg list_built_reg;
+  reg [ADDR_W-1:0] built_addr_reg;
+  reg [DESC_COUNT_W-1:0] built_nlists_reg;
+  reg [DESC_NPAIRS_W-1:0] built_npairs_reg;
+  // A built list holds at most 3 x MAX_ATOMS^2 / 2 words, below 2^29, so
+  // the top bits of its length are never set.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [WORDS_W-1:0] built_words_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [JOB_BEATS_W-1:0] built_beats_reg;
+
   wire is_load = (head_kind == KIND_ATOMS) || (head_kind == KIND_TABLE) ||
       (head_kind == KIND_TYPES);
   wire load_taken = aload_req_ready && load_kind_reg == KIND_ATOMS ||
@@ -204,7 +265,8 @@ module vmd_desc_engine_jobs (
   // import is done once its last add has left the scatter unit.
   assign job_done = !drain && ((jstate_reg == JS_LOAD_WAIT && load_done_reg) ||
       (jstate_reg == JS_STORE_WAIT && store_done_reg && !store_busy) ||
-      (jstate_reg == JS_IMPORT && imp_done_reg && scatter_idle));
+      (jstate_reg == JS_IMPORT && imp_done_reg && scatter_idle) ||
+      (jstate_reg == JS_BUILD && build_step_reg == BS_DONE));
 
   // ==========================================================================
   // Sequence
@@ -236,10 +298,17 @@ module vmd_desc_engine_jobs (
       reduce_clear_reg  <= 1'b0;
       imp_start_reg     <= 1'b0;
       imp_done_reg      <= 1'b0;
+      lb_start_reg      <= 1'b0;
+      lb_excl_reg       <= 1'b0;
+      build_step_reg    <= BS_WAIT;
+      list_built_reg    <= 1'b0;
+      built_nlists_reg  <= {DESC_COUNT_W{1'b0}};
+      built_npairs_reg  <= {DESC_NPAIRS_W{1'b0}};
     end else begin
       store_start_reg <= 1'b0;
       collect_reg <= 1'b0;
       imp_start_reg <= 1'b0;
+      lb_start_reg <= 1'b0;
       reduce_clear_reg <= clear_all ||
           (job_done && jstate_reg == JS_STORE_WAIT && store_clear_reg && store_trailer_reg);
       guard_reg <= (guard_reg != {GUARD_W{1'b0}}) ? guard_reg - 1'b1 : guard_reg;
@@ -321,11 +390,52 @@ module vmd_desc_engine_jobs (
 
       if (start && head_kind == KIND_IMPORT) begin
         imp_start_reg    <= 1'b1;
-        imp_count_reg    <= head_count;
+        imp_count_reg    <= head_count[IMPORT_COUNT_W-1:0];
         imp_rec_addr_reg <= head_addr;
         imp_idx_addr_reg <= head_idx_addr;
         imp_done_reg     <= 1'b0;
         jstate_reg       <= JS_IMPORT;
+      end
+
+      // The built list is gone once a build is taken
+      if (start && head_kind == KIND_BUILD) begin
+        lb_start_reg     <= 1'b1;
+        lb_list_addr_reg <= head_addr;
+        lb_capacity_reg  <= head_count;
+        lb_cell_addr_reg <= head_cell_addr;
+        lb_excl_addr_reg <= head_idx_addr;
+        lb_excl_reg      <= head_excl;
+        list_built_reg   <= 1'b0;
+        build_step_reg   <= BS_WAIT;
+        jstate_reg       <= JS_BUILD;
+      end
+
+      // Build completion, also while draining, because the list is then
+      // whole. Its read length is ready before the job ends, so a run of the
+      // built list never sees it half updated.
+      if (jstate_reg == JS_BUILD) begin
+        case (build_step_reg)
+          BS_WAIT: begin
+            if (lb_done) begin
+              built_addr_reg   <= lb_list_addr_reg;
+              built_nlists_reg <= lb_nlists;
+              built_npairs_reg <= lb_npairs;
+              build_step_reg   <= BS_WORDS;
+            end
+          end
+          BS_WORDS: begin
+            built_words_reg <= {1'b0, built_nlists_reg, 1'b0} + {2'b00, built_npairs_reg};
+            build_step_reg  <= BS_BEATS;
+          end
+          BS_BEATS: begin
+            built_beats_reg <= built_words_reg[JOB_BEATS_W+4:5] +
+                {{(JOB_BEATS_W - 1) {1'b0}}, |built_words_reg[4:0]};
+            list_built_reg <= 1'b1;
+            build_step_reg <= BS_DONE;
+          end
+          default: begin
+          end
+        endcase
       end
 
       if (!drain) begin
@@ -403,9 +513,17 @@ module vmd_desc_engine_jobs (
   assign imp_rec_addr = imp_rec_addr_reg;
   assign imp_idx_addr = imp_idx_addr_reg;
 
-  // List reads wait for loads and imports, which need the read slots
+  assign lb_start = lb_start_reg && !drain;
+  assign lb_list_addr = lb_list_addr_reg;
+  assign lb_capacity = lb_capacity_reg;
+  assign lb_cell_addr = lb_cell_addr_reg;
+  assign lb_excl_addr = lb_excl_addr_reg;
+  assign lb_excl = lb_excl_reg;
+
+  // List reads wait for loads and imports, which need the read slots, and
+  // for a list build, whose list a later run may read
   assign cursor_hold = (jstate_reg == JS_LOAD_REQ) || (jstate_reg == JS_LOAD_WAIT) ||
-      (jstate_reg == JS_IMPORT);
+      (jstate_reg == JS_IMPORT) || (jstate_reg == JS_BUILD);
   assign import_active = (jstate_reg == JS_IMPORT);
   assign load_active = load_active_reg;
   assign atoms_loaded = atoms_loaded_reg;
@@ -415,10 +533,16 @@ module vmd_desc_engine_jobs (
   assign loaded = {
     types_loaded_reg ? ntypes_reg : {NTYPES_W{1'b0}},
     slots_loaded_reg,
-    6'd0,
+    5'd0,
+    list_built_reg,
     types_loaded_reg,
     atoms_loaded_reg
   };
   assign atom_count = atom_count_reg;
+  assign list_built = list_built_reg;
+  assign built_addr = built_addr_reg;
+  assign built_nlists = built_nlists_reg;
+  assign built_npairs = built_npairs_reg;
+  assign built_beats = built_beats_reg;
 
 endmodule

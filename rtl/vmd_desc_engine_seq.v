@@ -9,6 +9,10 @@ module vmd_desc_engine_seq (
     ring_size,
     ring_tail,
     abort_req,
+    grid_size,
+    grid_ctrl,
+    home_lo,
+    home_hi,
     queue_count,
     head_kind,
     head_irq,
@@ -33,11 +37,11 @@ module vmd_desc_engine_seq (
     dma_idle,
     dma_wr_idle,
     imp_idle,
+    lb_idle,
     tag_busy,
     sweep_busy,
     new_wins,
     new_at_once,
-    new_hold,
     new_cause,
     new_rank,
     new_index,
@@ -95,6 +99,13 @@ module vmd_desc_engine_seq (
   localparam [KIND_W-1:0] KIND_FENCE = OP_FENCE[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_EXPORT = OP_EXPORT_FORCES[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_IMPORT = OP_IMPORT_FORCES[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_BUILD = OP_BUILD_LIST[KIND_W-1:0];
+
+  // Grid check
+  localparam XY_W = 2 * GRID_DIM_W;
+  localparam CELLS_W = 3 * GRID_DIM_W;
+  localparam [GRID_DIM_W-1:0] DIM_MAX = GRID_DIM_MAX;
+  localparam [CELLS_W-1:0] CELLS_LIMIT = CELLS_MAX;
 
   // Error ranks, as in the error map
   localparam [RANK_W-1:0] RANK_OLDER = 3'd0;
@@ -118,6 +129,9 @@ module vmd_desc_engine_seq (
   localparam ST_ABORT_END = 4'd10;
   localparam ST_EXPORT_RANGE = 4'd11;
   localparam ST_EXPORT_TAKE = 4'd12;
+  localparam ST_BUILD_RANGE = 4'd13;
+  localparam ST_BUILD_CELLS = 4'd14;
+  localparam ST_BUILD_TAKE = 4'd15;
 
   input wire clk;
   input wire rst_n;
@@ -125,6 +139,13 @@ module vmd_desc_engine_seq (
   input wire [RING_SIZE_W-1:0] ring_size;
   input wire [RING_IDX_W-1:0] ring_tail;
   input wire abort_req;
+  // Reserved register bits read zero and are not looked at
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [31:0] grid_size;
+  input wire [31:0] grid_ctrl;
+  input wire [31:0] home_lo;
+  input wire [31:0] home_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue head, runs and jobs
   input wire [QCNT_W-1:0] queue_count;
@@ -153,13 +174,13 @@ module vmd_desc_engine_seq (
   input wire dma_idle;
   input wire dma_wr_idle;
   input wire imp_idle;
+  input wire lb_idle;
   input wire [1:0] tag_busy;
   input wire sweep_busy;
 
   // Error map
   input wire new_wins;
   input wire new_at_once;
-  input wire new_hold;
   input wire [CAUSE_W-1:0] new_cause;
   input wire [RANK_W-1:0] new_rank;
   input wire [RING_IDX_W-1:0] new_index;
@@ -223,6 +244,12 @@ module vmd_desc_engine_seq (
   reg [ATOM_CNT_W-1:0] room_reg;
   reg range_err_reg;
 
+  // Grid check of a list build, one product per stage
+  reg grid_bad_reg;
+  reg [XY_W-1:0] cells_xy_reg;
+  reg [GRID_DIM_W-1:0] cells_nz_reg;
+  reg [CELLS_W-1:0] cells_reg;
+
   // Error capture
   reg err_pending_reg;
   reg [RANK_W-1:0] err_rank_reg;
@@ -258,6 +285,7 @@ module vmd_desc_engine_seq (
   wire head_valid = (queue_count != {QCNT_W{1'b0}});
   wire head_is_run = (head_kind == KIND_RUN);
   wire head_is_export = (head_kind == KIND_EXPORT);
+  wire head_is_build = (head_kind == KIND_BUILD);
   wire head_needs_atoms = (head_kind == KIND_STORE) || (head_kind == KIND_IMPORT);
 
   // An import also waits for the list cursor to stop on it with no list read
@@ -268,26 +296,30 @@ module vmd_desc_engine_seq (
 
   // Everything earlier has finished its effect and every write is answered
   wire global_idle = !(|inflight) && stream_idle && sched_idle && scatter_idle &&
-      !reduce_busy && dma_wr_idle && imp_idle;
+      !reduce_busy && dma_wr_idle && imp_idle && lb_idle;
   wire drain_done = dma_idle && stream_idle && sched_idle && scatter_idle && !reduce_busy &&
-      imp_idle && (drain_age_reg >= DRAIN_MIN);
+      imp_idle && lb_idle && (drain_age_reg >= DRAIN_MIN);
   wire run_may_start = head_is_run && (list_offset != {QCNT_W{1'b0}}) &&
       (prev_run_reg || global_idle) && !inflight[start_tag] && !tag_busy[start_tag];
   wire start_fire = run_valid_reg && run_ready && !drain_reg;
 
   assign drain_end = (state_reg == ST_DRAIN) && drain_done;
   assign running = (state_reg == ST_IDLE) || (state_reg == ST_RUN_START) || (state_reg == ST_JOB) ||
-      (state_reg == ST_EXPORT_RANGE) || (state_reg == ST_EXPORT_TAKE);
+      (state_reg == ST_EXPORT_RANGE) || (state_reg == ST_EXPORT_TAKE) ||
+      (state_reg == ST_BUILD_RANGE) || (state_reg == ST_BUILD_CELLS) || (state_reg == ST_BUILD_TAKE);
   assign run_start = start_fire && (state_reg == ST_RUN_START);
   assign start_now = (state_reg == ST_IDLE) && head_valid && (head_cause == CAUSE_NONE) &&
       run_may_start && !not_loaded_run;
   assign abort_take = abort_req && !abort_busy_reg;
-  // An export is taken once its range check has passed
+  // An export or a list build is taken once its range check has passed
   wire take_ready = head_valid && (head_cause == CAUSE_NONE) && global_idle;
   wire export_take = (state_reg == ST_EXPORT_TAKE) && take_ready && head_is_export &&
       !range_err_reg && atoms_loaded;
+  wire build_take = (state_reg == ST_BUILD_TAKE) && take_ready && head_is_build &&
+      !range_err_reg && atoms_loaded;
   assign nonrun_take = ((state_reg == ST_IDLE) && take_ready && !head_is_run &&
-      !head_is_export && !import_wait && !(head_needs_atoms && !atoms_loaded)) || export_take;
+      !head_is_export && !head_is_build && !import_wait && !(head_needs_atoms && !atoms_loaded)) ||
+      export_take || build_take;
   assign pop = run_start || nonrun_take;
   assign abort_end = (state_reg == ST_ABORT_END);
 
@@ -305,9 +337,56 @@ module vmd_desc_engine_seq (
   wire err_wait_done = (err_rank_reg == RANK_OLDER) ||
       ((err_rank_reg == RANK_YOUNGER) ? older_finished : global_idle);
 
-  // An error of the head run raised while it is being started takes effect
-  // once the start is done, so that no run is left half started.
-  wire hold_start = new_hold && !run_start;
+  // An error that waits for earlier work takes effect once a run start in
+  // progress is done, so that run_valid never stays up outside the start
+  // state. The start handshake is the only one the run records.
+  wire hold_start = head_starting && !run_start;
+
+  // ==========================================================================
+  // Grid check of a list build
+  // ==========================================================================
+
+  wire [GRID_DIM_W-1:0] grid_nx = grid_size[GRID_NX_LSB+:GRID_DIM_W];
+  wire [GRID_DIM_W-1:0] grid_ny = grid_size[GRID_NY_LSB+:GRID_DIM_W];
+  wire [GRID_DIM_W-1:0] grid_nz = grid_size[GRID_NZ_LSB+:GRID_DIM_W];
+  wire [REACH_W-1:0] grid_reach = grid_ctrl[GRID_REACH_LSB+:REACH_W];
+  wire [2:0] grid_periodic = grid_ctrl[GRID_PERIODIC_LSB+:3];
+
+  // A periodic axis needs 2R + 1 cells
+  wire [GRID_DIM_W-1:0] span = (grid_reach == 2'd2) ? 7'd5 : 7'd3;
+  wire reach_bad = (grid_reach == 2'd0) || (grid_reach == 2'd3);
+
+  function axis_bad;
+    input [GRID_DIM_W-1:0] cells;
+    input periodic;
+    input [GRID_AXIS_W-1:0] low;
+    input [GRID_AXIS_W-1:0] high;
+    input [GRID_DIM_W-1:0] min_cells;
+    begin
+      axis_bad = (cells == {GRID_DIM_W{1'b0}}) || (cells > DIM_MAX) ||
+          (periodic && cells < min_cells) || ({1'b0, low} >= cells) || ({1'b0, high} >= cells);
+    end
+  endfunction
+
+  wire grid_bad = reach_bad || axis_bad(
+      grid_nx,
+      grid_periodic[0],
+      home_lo[HOME_X_LSB+:GRID_AXIS_W],
+      home_hi[HOME_X_LSB+:GRID_AXIS_W],
+      span
+  ) || axis_bad(
+      grid_ny,
+      grid_periodic[1],
+      home_lo[HOME_Y_LSB+:GRID_AXIS_W],
+      home_hi[HOME_Y_LSB+:GRID_AXIS_W],
+      span
+  ) || axis_bad(
+      grid_nz,
+      grid_periodic[2],
+      home_lo[HOME_Z_LSB+:GRID_AXIS_W],
+      home_hi[HOME_Z_LSB+:GRID_AXIS_W],
+      span
+  );
 
   // ==========================================================================
   // Sequencer
@@ -335,6 +414,7 @@ module vmd_desc_engine_seq (
       first_over_reg   <= 1'b0;
       room_reg         <= {ATOM_CNT_W{1'b0}};
       range_err_reg    <= 1'b0;
+      grid_bad_reg     <= 1'b0;
       err_pending_reg  <= 1'b0;
       err_rank_reg     <= {RANK_W{1'b0}};
       err_cause_reg    <= CAUSE_NONE;
@@ -412,6 +492,11 @@ module vmd_desc_engine_seq (
               first_over_reg <= (head_npairs >= {{(DESC_NPAIRS_W - ATOM_CNT_W) {1'b0}}, atom_count});
               room_reg <= atom_count - head_npairs[ATOM_CNT_W-1:0];
               state_reg <= ST_EXPORT_RANGE;
+            end else if (head_is_build) begin
+              grid_bad_reg <= grid_bad;
+              cells_xy_reg <= grid_nx * grid_ny;
+              cells_nz_reg <= grid_nz;
+              state_reg    <= ST_BUILD_RANGE;
             end else if (head_needs_atoms && !atoms_loaded) begin
               err_pending_reg <= 1'b1;
               err_rank_reg    <= RANK_HEAD;
@@ -451,15 +536,26 @@ module vmd_desc_engine_seq (
           state_reg <= ST_EXPORT_TAKE;
         end
 
+        // Grid: nx ny nz at most CELLS_MAX
+        ST_BUILD_RANGE: begin
+          cells_reg <= cells_xy_reg * cells_nz_reg;
+          state_reg <= ST_BUILD_CELLS;
+        end
+
+        ST_BUILD_CELLS: begin
+          range_err_reg <= grid_bad_reg || (cells_reg > CELLS_LIMIT);
+          state_reg <= ST_BUILD_TAKE;
+        end
+
         // RANGE ranks before NOT_LOADED
-        ST_EXPORT_TAKE: begin
+        ST_EXPORT_TAKE, ST_BUILD_TAKE: begin
           if (range_err_reg || !atoms_loaded) begin
             err_pending_reg <= 1'b1;
             err_rank_reg    <= RANK_HEAD;
             err_cause_reg   <= range_err_reg ? CAUSE_RANGE : CAUSE_NOT_LOADED;
             err_index_reg   <= head_index;
             state_reg       <= ST_ERR_WAIT;
-          end else if (export_take) begin
+          end else if (export_take || build_take) begin
             state_reg <= ST_JOB;
           end
         end
@@ -534,12 +630,15 @@ module vmd_desc_engine_seq (
         err_index_reg   <= new_index;
         err_tag_reg     <= new_tag;
       end
-      if (new_wins && state_reg != ST_DRAIN && !hold_start) begin
+      if (new_wins && state_reg != ST_DRAIN) begin
         if (new_at_once) begin
           drain_reg     <= 1'b1;
           drain_age_reg <= {AGE_W{1'b0}};
           state_reg     <= ST_DRAIN;
-        end else begin
+        end else if (!hold_start) begin
+          // The wait starts again for the new error, so a drain that the
+          // error wait begins in this cycle is dropped.
+          drain_reg <= 1'b0;
           state_reg <= ST_ERR_WAIT;
         end
       end

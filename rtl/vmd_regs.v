@@ -40,6 +40,11 @@ module vmd_regs (
     cutoff2,
     floor2,
     class_map,
+    grid_size,
+    grid_ctrl,
+    home_lo,
+    home_hi,
+    list_cutoff2,
     status_busy,
     status_abort_busy,
     status_stopped,
@@ -55,6 +60,8 @@ module vmd_regs (
     runs_started,
     loaded,
     atom_count,
+    list_nlists,
+    list_npairs,
     flag_clamp_set,
     flag_sat_set,
     evt_issue,
@@ -79,6 +86,11 @@ module vmd_regs (
   localparam RING_SIZE_MAX = 65536;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam [31:0] BUILD_VALUE = ((MAX_ATOMS >> 8) << 16) | (NUM_BANKS << 8) | NUM_PIPES;
+
+  // Writable bits of the grid registers
+  localparam [31:0] GRID_SIZE_MASK = 32'h007F7F7F;
+  localparam [31:0] GRID_CTRL_MASK = 32'h00000703;
+  localparam [31:0] HOME_MASK = 32'h003F3F3F;
 
   input wire clk;
   input wire rst_n;
@@ -122,6 +134,11 @@ module vmd_regs (
   output wire [R2_W-1:0] cutoff2;
   output wire [R2_W-1:0] floor2;
   output wire [CMAP_W-1:0] class_map;
+  output wire [31:0] grid_size;
+  output wire [31:0] grid_ctrl;
+  output wire [31:0] home_lo;
+  output wire [31:0] home_hi;
+  output wire [R2_W-1:0] list_cutoff2;
 
   input wire status_busy;
   input wire status_abort_busy;
@@ -138,6 +155,8 @@ module vmd_regs (
   input wire [31:0] runs_started;
   input wire [LOADED_W-1:0] loaded;
   input wire [ATOM_CNT_W-1:0] atom_count;
+  input wire [31:0] list_nlists;
+  input wire [31:0] list_npairs;
   input wire flag_clamp_set;
   input wire flag_sat_set;
   input wire [NUM_PIPES-1:0] evt_issue;
@@ -220,7 +239,9 @@ module vmd_regs (
         REG_BOX_X, REG_BOX_Y, REG_BOX_Z, REG_CUTOFF2, REG_FLOOR2, REG_CLASS_MAP, REG_FLAGS,
         REG_LOADED, REG_ATOM_COUNT, REG_CNT_CTRL, REG_CNT_BUSY, REG_CNT_RUN, REG_CNT_ISSUE,
         REG_CNT_STALL_BANK, REG_CNT_STALL_EMPTY, REG_CNT_STALL_CREDIT, REG_CNT_GAP_MAX,
-        REG_ENERGY_LO, REG_ENERGY_HI, REG_BOX_BX, REG_BOX_CX, REG_BOX_CY:
+        REG_ENERGY_LO, REG_ENERGY_HI, REG_BOX_BX, REG_BOX_CX, REG_BOX_CY, REG_GRID_SIZE,
+        REG_GRID_CTRL, REG_HOME_LO, REG_HOME_HI, REG_LIST_CUTOFF2, REG_LIST_NLISTS,
+        REG_LIST_NPAIRS:
         is_mapped = 1'b1;
         default: is_mapped = 1'b0;
       endcase
@@ -246,6 +267,11 @@ module vmd_regs (
   wire w_class_map = write_fire && (w_offset == REG_CLASS_MAP);
   wire w_flags = write_fire && (w_offset == REG_FLAGS);
   wire w_cnt_ctrl = write_fire && (w_offset == REG_CNT_CTRL);
+  wire w_grid_size = write_fire && (w_offset == REG_GRID_SIZE);
+  wire w_grid_ctrl = write_fire && (w_offset == REG_GRID_CTRL);
+  wire w_home_lo = write_fire && (w_offset == REG_HOME_LO);
+  wire w_home_hi = write_fire && (w_offset == REG_HOME_HI);
+  wire w_list_cutoff2 = write_fire && (w_offset == REG_LIST_CUTOFF2);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -372,6 +398,48 @@ module vmd_regs (
   assign cutoff2         = cutoff2_reg;
   assign floor2          = floor2_reg;
   assign class_map       = class_map_reg;
+
+  // ==========================================================================
+  // List build registers
+  // ==========================================================================
+
+  reg [31:0] grid_size_reg;
+  reg [31:0] grid_ctrl_reg;
+  reg [31:0] home_lo_reg;
+  reg [31:0] home_hi_reg;
+  reg [R2_W-1:0] list_cutoff2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grid_size_reg    <= GRID_SIZE_RESET;
+      grid_ctrl_reg    <= GRID_CTRL_RESET;
+      home_lo_reg      <= 32'd0;
+      home_hi_reg      <= 32'd0;
+      list_cutoff2_reg <= LIST_CUTOFF2_RESET;
+    end else begin
+      if (w_grid_size) begin
+        grid_size_reg <= ((grid_size_reg & w_keep) | w_new) & GRID_SIZE_MASK;
+      end
+      if (w_grid_ctrl) begin
+        grid_ctrl_reg <= ((grid_ctrl_reg & w_keep) | w_new) & GRID_CTRL_MASK;
+      end
+      if (w_home_lo) begin
+        home_lo_reg <= ((home_lo_reg & w_keep) | w_new) & HOME_MASK;
+      end
+      if (w_home_hi) begin
+        home_hi_reg <= ((home_hi_reg & w_keep) | w_new) & HOME_MASK;
+      end
+      if (w_list_cutoff2) begin
+        list_cutoff2_reg <= (list_cutoff2_reg & w_keep) | w_new;
+      end
+    end
+  end
+
+  assign grid_size    = grid_size_reg;
+  assign grid_ctrl    = grid_ctrl_reg;
+  assign home_lo      = home_lo_reg;
+  assign home_hi      = home_hi_reg;
+  assign list_cutoff2 = list_cutoff2_reg;
 
   // ==========================================================================
   // Interrupt, error capture and flags
@@ -597,6 +665,13 @@ module vmd_regs (
       REG_BOX_BX: read_value = box_bx_reg;
       REG_BOX_CX: read_value = box_cx_reg;
       REG_BOX_CY: read_value = box_cy_reg;
+      REG_GRID_SIZE: read_value = grid_size_reg;
+      REG_GRID_CTRL: read_value = grid_ctrl_reg;
+      REG_HOME_LO: read_value = home_lo_reg;
+      REG_HOME_HI: read_value = home_hi_reg;
+      REG_LIST_CUTOFF2: read_value = list_cutoff2_reg;
+      REG_LIST_NLISTS: read_value = list_nlists;
+      REG_LIST_NPAIRS: read_value = list_npairs;
       default: read_value = 32'd0;
     endcase
   end

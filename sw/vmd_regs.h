@@ -46,6 +46,13 @@
 #define VMD_REG_BOX_BX            0x0B0u
 #define VMD_REG_BOX_CX            0x0B4u
 #define VMD_REG_BOX_CY            0x0B8u
+#define VMD_REG_GRID_SIZE         0x0C0u
+#define VMD_REG_GRID_CTRL         0x0C4u
+#define VMD_REG_HOME_LO           0x0C8u
+#define VMD_REG_HOME_HI           0x0CCu
+#define VMD_REG_LIST_CUTOFF2      0x0D0u
+#define VMD_REG_LIST_NLISTS       0x0D4u
+#define VMD_REG_LIST_NPAIRS       0x0D8u
 
 /* ----------------------------------------------------------------------------
  * Reset and fixed values
@@ -53,6 +60,9 @@
 #define VMD_ID_VALUE              0x564D4401u
 #define VMD_CUTOFF2_RESET         0x00A3D70Au
 #define VMD_CLASS_MAP_RESET       0x005F3015u
+#define VMD_GRID_SIZE_RESET       0x00010101u
+#define VMD_GRID_CTRL_RESET       0x00000001u
+#define VMD_LIST_CUTOFF2_RESET    0x00A3D70Au
 #define VMD_RING_SIZE_MIN         2u
 #define VMD_RING_SIZE_MAX         65536u
 #define VMD_RING_BASE_ALIGN       64u
@@ -96,11 +106,37 @@
 /* LOADED */
 #define VMD_LOADED_ATOMS          0x00000001u
 #define VMD_LOADED_TYPES          0x00000002u
+#define VMD_LOADED_LIST           0x00000004u
 #define VMD_LOADED_SLOT_SHIFT     8u
 #define VMD_LOADED_SLOT_MASK      0x0000FF00u
 #define VMD_LOADED_SLOT(k)        (1u << (VMD_LOADED_SLOT_SHIFT + (k)))
 #define VMD_LOADED_NTYPES_SHIFT   16u
 #define VMD_LOADED_NTYPES_MASK    0x007F0000u
+
+/* GRID_SIZE: cells along x, y and z, 1 to 64 each, at most 4,096 in all */
+#define VMD_GRID_NX_SHIFT         0u
+#define VMD_GRID_NX_MASK          0x0000007Fu
+#define VMD_GRID_NY_SHIFT         8u
+#define VMD_GRID_NY_MASK          0x00007F00u
+#define VMD_GRID_NZ_SHIFT         16u
+#define VMD_GRID_NZ_MASK          0x007F0000u
+#define VMD_GRID_DIM_MAX          64u
+#define VMD_GRID_CELLS_MAX        4096u
+
+/* GRID_CTRL */
+#define VMD_GRID_REACH_SHIFT      0u
+#define VMD_GRID_REACH_MASK       0x00000003u
+#define VMD_GRID_PERIODIC_X       0x00000100u
+#define VMD_GRID_PERIODIC_Y       0x00000200u
+#define VMD_GRID_PERIODIC_Z       0x00000400u
+
+/* HOME_LO and HOME_HI: lowest and highest home cell on each axis */
+#define VMD_HOME_X_SHIFT          0u
+#define VMD_HOME_X_MASK           0x0000003Fu
+#define VMD_HOME_Y_SHIFT          8u
+#define VMD_HOME_Y_MASK           0x00003F00u
+#define VMD_HOME_Z_SHIFT          16u
+#define VMD_HOME_Z_MASK           0x003F0000u
 
 /* CNT_CTRL */
 #define VMD_CNT_CTRL_CLEAR        0x00000001u
@@ -131,6 +167,7 @@
 #define VMD_CAUSE_LIST_COUNT      8u
 #define VMD_CAUSE_AXI_READ        9u
 #define VMD_CAUSE_AXI_WRITE       10u
+#define VMD_CAUSE_LIST_FULL       11u
 
 /* ----------------------------------------------------------------------------
  * Descriptors: 32 bytes, little-endian, as eight 32-bit words
@@ -147,6 +184,7 @@
 #define VMD_OP_FENCE              0x06u
 #define VMD_OP_EXPORT_FORCES      0x07u
 #define VMD_OP_IMPORT_FORCES      0x08u
+#define VMD_OP_BUILD_LIST         0x09u
 
 /* Word 0: opcode, flags and argument */
 #define VMD_DESC_OPCODE_SHIFT     0u
@@ -155,13 +193,18 @@
 #define VMD_DESC_CLEAR            0x00000200u
 #define VMD_DESC_ENERGY           0x00000400u
 #define VMD_DESC_VIRIAL           0x00000800u
+#define VMD_DESC_BUILT            0x00001000u
+#define VMD_DESC_EXCL             0x00001000u
 #define VMD_DESC_ARG_SHIFT        16u
 #define VMD_DESC_ARG_MASK         0x007F0000u
-#define VMD_DESC_WORD0_RESERVED   0xFF80F000u
+#define VMD_DESC_WORD0_RESERVED   0xFF80E000u
 
-/* Word 1: count. Words 2 and 3: address, low then high. Word 4: npairs of
- * RUN_PAIRS or first of EXPORT_FORCES. Words 6 and 7: index list address of
- * IMPORT_FORCES, low then high. */
+/* Word 1: count, the list capacity in 16-bit words for BUILD_LIST. Words 2
+ * and 3: address, low then high. Word 4: npairs of RUN_PAIRS or first of
+ * EXPORT_FORCES. Words 4 and 5: cell table address of BUILD_LIST. Words 6
+ * and 7: index list address of IMPORT_FORCES or exclusion row address of
+ * BUILD_LIST, low then high. A RUN_PAIRS with VMD_DESC_BUILT keeps words 1
+ * to 4 zero. */
 #define VMD_DESC_COUNT_WORD       1u
 #define VMD_DESC_ADDR_LO_WORD     2u
 #define VMD_DESC_ADDR_HI_WORD     3u
@@ -169,6 +212,10 @@
 #define VMD_DESC_FIRST_WORD       4u
 #define VMD_DESC_INDEX_LO_WORD    6u
 #define VMD_DESC_INDEX_HI_WORD    7u
+#define VMD_DESC_CELLS_LO_WORD    4u
+#define VMD_DESC_CELLS_HI_WORD    5u
+#define VMD_DESC_ROWS_LO_WORD     6u
+#define VMD_DESC_ROWS_HI_WORD     7u
 #define VMD_DESC_ADDR_ALIGN       64u
 
 /* Limits */
@@ -205,5 +252,23 @@
 #define VMD_INDEX_WORD_BYTES      2u
 #define VMD_INDEX_ATOM_MASK       0x3FFFu
 #define VMD_INDEX_RESERVED_MASK   0xC000u
+
+/* ----------------------------------------------------------------------------
+ * List build inputs
+ * ---------------------------------------------------------------------------- */
+/* Cell table entry: 32 bits per cell c = x + nx (y + ny z) */
+#define VMD_CELL_ENTRY_BYTES      4u
+#define VMD_CELL_FIRST_SHIFT      0u
+#define VMD_CELL_FIRST_MASK       0x0000FFFFu
+#define VMD_CELL_COUNT_SHIFT      16u
+#define VMD_CELL_COUNT_MASK       0xFFFF0000u
+
+/* Exclusion row of atom a at rows + 64 a: 32 words of the list j format */
+#define VMD_EXCL_ROW_BYTES        64u
+#define VMD_EXCL_ROW_WORDS        32u
+#define VMD_EXCL_CLASS_EMPTY      0u
+
+/* Built lists are cut into i-lists of at most this many entries */
+#define VMD_BUILT_LIST_MAX        256u
 
 #endif /* VMD_REGS_H */

@@ -95,7 +95,20 @@ module vmd_desc_engine_chk (
     input logic [  1:0] issued,
     input logic [  3:0] run_seq0,
     input logic [  3:0] run_seq1,
-    input logic [  2:0] mark_offset
+    input logic [  2:0] mark_offset,
+    input logic         run_start,
+    input logic [ 22:0] loaded,
+    input logic [ 31:0] list_nlists,
+    input logic [ 31:0] list_npairs,
+    input logic         lb_start,
+    input logic [ 63:0] lb_list_addr,
+    input logic [ 63:0] lb_cell_addr,
+    input logic [ 63:0] lb_excl_addr,
+    input logic         lb_excl,
+    input logic         lb_drain,
+    input logic         lb_done,
+    input logic         lb_err_valid,
+    input logic         lb_idle
 );
 
   localparam [2:0] CLIENT_LIST = 3'd1;
@@ -131,13 +144,24 @@ module vmd_desc_engine_chk (
     end
   end
 
+  // List build from its start to its report or the end of a drain
+  logic build_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || lb_done || lb_err_valid || $fell(drain)) begin
+      build_busy <= 1'b0;
+    end else if (lb_start) begin
+      build_busy <= 1'b1;
+    end
+  end
+
   // Reset: no request or pulse from the cycle after rst_n is sampled low
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=>
       !dfetch_req_valid && !list_req_valid && !aload_req_valid && !tload_req_valid &&
       !yload_req_valid && !store_req_valid && !run_valid && !drain && !sweep_start &&
       !store_start && !reduce_collect && !reduce_clear && !err_set && !err_clear &&
-      !irq_fence_set && !irq_abort_set && !imp_start);
+      !irq_fence_set && !irq_abort_set && !imp_start && !lb_start);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -160,6 +184,8 @@ module vmd_desc_engine_chk (
         store_start,
         store_trailer,
         imp_start,
+        lb_start,
+        lb_drain,
         import_active,
         reduce_collect,
         reduce_clear,
@@ -299,6 +325,10 @@ module vmd_desc_engine_chk (
   assert property (status_runs <= 2'd2);
   a_tag_free :
   assert property ($rose(run_valid) |-> !tag_busy[run_tag] && !inflight[run_tag]);
+  // A run is handed over only in a start that the engine records, so that
+  // its tag is in flight from the next cycle
+  a_run_recorded :
+  assert property (run_valid && run_ready && !drain |-> run_start);
   a_tag_alternate :
   assert property (run_valid && run_ready && !drain && tag_seen |-> run_tag != last_tag);
   a_active_run :
@@ -307,6 +337,39 @@ module vmd_desc_engine_chk (
   assert property (inflight[0] && $past(inflight[0]) |-> $stable(run_set0));
   a_run_set1_held :
   assert property (inflight[1] && $past(inflight[1]) |-> $stable(run_set1));
+
+  // List build: one pulse to an idle builder from global idle, whole fields,
+  // and nothing else runs or loads until its report
+  a_lb_drain :
+  assert property (lb_drain == drain);
+  a_lb_pulse :
+  assert property (lb_start |=> !lb_start);
+  a_lb_from_idle :
+  assert property (lb_start |-> lb_idle && inflight == 2'b00 && stream_idle && sched_idle &&
+      scatter_idle && !reduce_busy && dma_wr_idle && imp_idle && !drain);
+  a_lb_fields :
+  assert property (lb_start |-> lb_list_addr[5:0] == 6'd0 && lb_cell_addr[5:0] == 6'd0 &&
+      lb_excl_addr[5:0] == 6'd0 && (lb_excl || lb_excl_addr == 64'd0));
+  a_lb_alone :
+  assert property (build_busy |-> inflight == 2'b00 && !run_valid && !list_req_valid &&
+      !aload_req_valid && !tload_req_valid && !yload_req_valid && !store_req_valid &&
+      !store_start && !imp_start && !reduce_collect);
+  a_lb_reports :
+  assert property (lb_done || lb_err_valid |-> build_busy);
+  a_lb_one_report :
+  assert property (!(lb_done && lb_err_valid));
+
+  // Built list: cleared when a build starts, set three cycles after a build
+  // is done, counts changed only by a completed build. A reset also clears
+  // them, so the first cycle after one is not checked.
+  a_list_cleared :
+  assert property (lb_start |-> !loaded[2]);
+  a_list_fell :
+  assert property ($fell(loaded[2]) && $past(rst_n) |-> lb_start || drain);
+  a_list_rose :
+  assert property ($rose(loaded[2]) |-> $past(lb_done, 3));
+  a_list_counts :
+  assert property ($changed({list_nlists, list_npairs}) && $past(rst_n) |-> $past(lb_done));
 
   // Pulses
   a_sweep_pulse :
@@ -405,5 +468,13 @@ module vmd_desc_engine_chk (
   cover property (imp_start);
   c_fence_irq :
   cover property (irq_fence_set);
+  c_build_done :
+  cover property (lb_done);
+  c_build_error :
+  cover property (lb_err_valid);
+  c_build_abort :
+  cover property (build_busy && abort_req);
+  c_built_run :
+  cover property (run_start && loaded[2]);
 
 endmodule

@@ -42,7 +42,12 @@ module vmd_regs_chk (
     input logic [31:0] cnt_bank,
     input logic [31:0] cnt_empty,
     input logic [31:0] cnt_credit,
-    input logic [31:0] gap_max
+    input logic [31:0] gap_max,
+    input logic [31:0] grid_size,
+    input logic [31:0] grid_ctrl,
+    input logic [31:0] home_lo,
+    input logic [31:0] home_hi,
+    input logic [31:0] list_cutoff2
 );
 
   // Reset: every VALID and READY output and irq low in each reset cycle
@@ -67,7 +72,12 @@ module vmd_regs_chk (
         s_axil_rvalid,
         irq,
         ring_tail_write,
-        abort_req
+        abort_req,
+        grid_size,
+        grid_ctrl,
+        home_lo,
+        home_hi,
+        list_cutoff2
       }
   ));
   a_resp_known :
@@ -151,6 +161,23 @@ module vmd_regs_chk (
   assert property (cnt_issue == '1 && !cnt_clear |=> cnt_issue == '1);
   a_gap_sat :
   assert property (gap_max == '1 && !cnt_clear |=> gap_max == '1);
+
+  // List build registers: reserved bits stay zero, and the registers change
+  // only in a write
+  a_grid_size_fields :
+  assert property ((grid_size & ~32'h007F7F7F) == 32'd0);
+  a_grid_ctrl_fields :
+  assert property ((grid_ctrl & ~32'h00000703) == 32'd0);
+  a_home_fields :
+  assert property (((home_lo | home_hi) & ~32'h003F3F3F) == 32'd0);
+  a_list_regs_written :
+  assert property ($changed(
+      {grid_size, grid_ctrl, home_lo, home_hi, list_cutoff2}
+  ) && $past(
+      rst_n
+  ) |-> $past(
+      aw_full && w_full && !s_axil_bvalid
+  ));
 
   // Coverage
   c_aw_before_w :

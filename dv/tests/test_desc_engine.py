@@ -11,7 +11,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from vmd_model.defs import read_defs
-from vmd_model import image, model, numeric
+from vmd_model import build as builder, image, model, numeric
 from vmd_model.model import VmdModel
 
 
@@ -23,6 +23,8 @@ PIPE_LAT = read_defs()["PIPE_LAT"]
 TAG_HOLD = PIPE_LAT + 4
 LIST_TAGS = 16
 SWEEP_CYCLES = 512
+GRID_SIZE_RESET = 0x00010101
+GRID_CTRL_RESET = 0x00000001
 RING_BASE = 0x0000_0012_3456_7000
 
 CAUSE_NONE = 0
@@ -34,6 +36,9 @@ CAUSE_LIST_FORMAT = 7
 CAUSE_LIST_COUNT = 8
 CAUSE_AXI_READ = 9
 CAUSE_AXI_WRITE = 10
+CAUSE_MISALIGNED = 3
+CAUSE_LIST_FULL = 11
+LOADED_LIST = 1 << 2
 
 CLIENT_DESC, CLIENT_LIST, CLIENT_ATOM, CLIENT_TABLE, CLIENT_TYPE, CLIENT_STORE = range(6)
 LOAD_CLIENT = {
@@ -112,6 +117,19 @@ class Outcome:
     runs: list = field(default_factory=list)
     stores: list = field(default_factory=list)
     fences: list = field(default_factory=list)
+    builds: list = field(default_factory=list)
+
+
+@dataclass
+class BuildPlan:
+    """What the modelled list builder reports for one build: done with its
+    counts, a stop with a cause, or a write error response, which the DMA
+    reports while the builder waits for its other responses."""
+    outcome: str = "done"
+    nlists: int = 0
+    npairs: int = 0
+    cause: int = 0
+    cycles: int = 40
 
 
 class Harness:
@@ -135,11 +153,13 @@ class Harness:
         self.list_errors = {}
         self.list_error_delay = 3
         self.list_latency = {}
+        self.build_plans = {}
         self.chained = []
         self.run_length = None
         self.reset_state()
         self.regs = dict(box_x=0, box_y=0, box_z=0, box_bx=0, box_cx=0, box_cy=0, cutoff2=0x00A3D70A, floor2=0,
-                         class_map=0x5F3015)
+                         class_map=0x5F3015, grid_size=GRID_SIZE_RESET, grid_ctrl=GRID_CTRL_RESET, home_lo=0,
+                         home_hi=0)
 
     def reset_state(self):
         self.fetch_jobs = deque()
@@ -175,6 +195,8 @@ class Harness:
         self.outcome = Outcome()
         self.violations = []
         self.wr_outstanding = 0
+        self.build = None
+        self.build_log = []
         self.drive = {}
 
     # ---------------------------------------------------------------------
@@ -211,9 +233,11 @@ class Harness:
                      "dma_err_valid", "dma_err_write", "dma_err_client", "dma_err_tag",
                      "run_ready", "list_err_valid", "list_err_cause", "list_err_tag",
                      "tag_busy", "tag_issue_done", "sweep_busy", "store_busy",
-                     "reduce_busy"):
+                     "reduce_busy", "lb_done", "lb_err_valid", "lb_err_cause", "lb_nlists",
+                     "lb_npairs"):
             getattr(dut, name).value = 0
-        for name in ("dma_idle", "dma_wr_idle", "stream_idle", "sched_idle", "scatter_idle"):
+        for name in ("dma_idle", "dma_wr_idle", "stream_idle", "sched_idle", "scatter_idle",
+                     "lb_idle"):
             getattr(dut, name).value = 1
         dut.tag_issue_done.value = 3
         dut.ring_size.value = 2
@@ -239,9 +263,10 @@ class Harness:
         self.reset_state()
         for name in ("desc_valid", "dma_err_valid", "list_err_valid", "aload_done", "tload_done",
                      "yload_done", "store_done", "sweep_busy", "store_busy", "reduce_busy",
-                     "tag_busy", "ring_tail_write", "abort_req"):
+                     "tag_busy", "ring_tail_write", "abort_req", "lb_done", "lb_err_valid"):
             getattr(dut, name).value = 0
-        for name in ("dma_idle", "dma_wr_idle", "stream_idle", "sched_idle", "scatter_idle"):
+        for name in ("dma_idle", "dma_wr_idle", "stream_idle", "sched_idle", "scatter_idle",
+                     "lb_idle"):
             getattr(dut, name).value = 1
         dut.tag_issue_done.value = 3
         dut.ring_tail.value = 0
@@ -279,7 +304,7 @@ class Harness:
     def idle(self):
         dut = self.dut
         return (int(dut.status_busy.value) == 0 and int(dut.status_sweep.value) == 0
-                and int(dut.status_abort_busy.value) == 0 and not self.runs)
+                and int(dut.status_abort_busy.value) == 0 and not self.runs and self.build is None)
 
     # ---------------------------------------------------------------------
     # Per-cycle behaviour
@@ -331,6 +356,7 @@ class Harness:
             # Responses of reads already issued still report their errors
             self.pending_pulses = [p for p in self.pending_pulses if p[1] == "dma"]
             self.wr_outstanding = 0
+            self.build = None
 
         # Pulses from the engine
         if value("sweep_start"):
@@ -463,6 +489,9 @@ class Harness:
         # Streamer and scheduler
         self.step_runs(now, nxt, value, drain)
 
+        # List builder
+        self.step_build(now, nxt, value)
+
         # Error pulses due now
         nxt["dma_err_valid"] = 0
         nxt["list_err_valid"] = 0
@@ -492,6 +521,46 @@ class Harness:
         nxt["dma_idle"] = int(not jobs)
         nxt["dma_wr_idle"] = int(self.wr_outstanding == 0)
         self.drive = nxt
+
+    def step_build(self, now, nxt, value):
+        dut = self.dut
+        if value("lb_start"):
+            fields = (int(dut.lb_list_addr.value), int(dut.lb_capacity.value),
+                      int(dut.lb_cell_addr.value), int(dut.lb_excl_addr.value), value("lb_excl"))
+            if self.build is not None:
+                self.violations.append(f"build started while the builder is busy at {now}")
+            if self.runs_active() or self.load or self.store or self.list_jobs:
+                self.violations.append(f"build started with other work in flight at {now}")
+            plan = self.build_plans.get(fields[0], BuildPlan())
+            self.outcome.builds.append(fields)
+            self.build_log.append((now, fields))
+            self.build = [plan, now + plan.cycles, False]
+        nxt["lb_done"] = 0
+        nxt["lb_err_valid"] = 0
+        if self.build and now >= self.build[1] and not self.build[2]:
+            plan = self.build[0]
+            if plan.outcome == "done":
+                nxt["lb_done"] = 1
+                nxt["lb_nlists"] = plan.nlists
+                nxt["lb_npairs"] = plan.npairs
+                self.build = None
+            elif plan.outcome == "stop":
+                nxt["lb_err_valid"] = 1
+                nxt["lb_err_cause"] = plan.cause
+                self.build = None
+            elif plan.outcome == "write error":
+                # The write error response reaches the engine first, and the
+                # builder reports AXI_WRITE once its other responses are back
+                self.pending_pulses.append((now, "dma", (1, CLIENT_STORE, 0)))
+                self.build[1] = now + 20
+                self.build[0] = BuildPlan("stop", cause=CAUSE_AXI_WRITE)
+            else:
+                # A stop and a write error response in the same cycle
+                self.pending_pulses.append((now, "dma", (1, CLIENT_STORE, 0)))
+                nxt["lb_err_valid"] = 1
+                nxt["lb_err_cause"] = plan.cause
+                self.build = None
+        nxt["lb_idle"] = int(self.build is None)
 
     def beat_data(self, beat_addr):
         data = 0
@@ -609,6 +678,30 @@ class Expect:
         self.since_fence = 0
         self.runs_started = 0
         self.irqs = 0
+        self.built = None
+        self.list_counts = (0, 0)
+
+    def take_build(self, desc, addr, index):
+        """BUILD_LIST once its decode checks passed. The grid and the loaded
+        atoms are checked when it is taken, and the lowest cause code wins, so
+        RANGE comes before NOT_LOADED. A build stopped there keeps the list
+        held before it, and a build taken drops it."""
+        h = self.harness
+        grid = builder.Grid.from_registers(h.regs["grid_size"], h.regs["grid_ctrl"], h.regs["home_lo"],
+                                           h.regs["home_hi"])
+        if not grid.range_ok():
+            return CAUSE_RANGE
+        if not self.model.atoms_loaded:
+            return CAUSE_NOT_LOADED
+        capacity, list_addr, cell_addr, excl_addr, excl = builder.descriptor_fields(desc)
+        self.outcome.builds.append((list_addr, capacity, cell_addr, excl_addr, int(excl)))
+        self.built = None
+        plan = h.build_plans.get(list_addr, BuildPlan())
+        if plan.outcome == "done":
+            self.built = (list_addr, plan.nlists, plan.npairs)
+            self.list_counts = (plan.nlists, plan.npairs)
+            return CAUSE_NONE
+        return plan.cause if plan.outcome == "stop" else CAUSE_AXI_WRITE
 
     def execute(self, descriptors, start=0, stop=None):
         h = self.harness
@@ -620,11 +713,24 @@ class Expect:
             if (addr & ~63) in h.fail_fetch:
                 self.error = (CAUSE_AXI_READ, addr, index)
                 return
+            op = desc.opcode
+            built_run = op == image.OP_RUN_PAIRS and desc.flag(builder.BUILT_BIT)
+            model.built = self.built
             cause = model.check(desc)
+            if op == builder.OP_BUILD_LIST and cause not in (CAUSE_RESERVED, CAUSE_MISALIGNED):
+                cause = self.take_build(desc, addr, index)
+                if cause:
+                    self.error = (cause, addr, index)
+                    return
+                self.since_fence += 1
+                continue
             if cause:
                 self.error = (cause, addr, index)
                 return
-            op = desc.opcode
+            if built_run:
+                # The run takes the held list and its counts
+                list_addr, nlists, npairs = self.built
+                desc = image.run_pairs(list_addr, nlists, npairs, energy=desc.energy, virial=desc.virial)
             if op in LOAD_CLIENT:
                 arg = {image.OP_LOAD_ATOMS: desc.count, image.OP_LOAD_TABLE: desc.arg,
                        image.OP_LOAD_TYPES: desc.arg}[op]
@@ -671,7 +777,7 @@ class Expect:
             self.since_fence += 1
 
     def loaded_register(self):
-        return self.model.loaded_register()
+        return self.model.loaded_register() & ~LOADED_LIST | (LOADED_LIST if self.built else 0)
 
 
 def check_outcome(h, expect, tag_origin=0):
@@ -679,6 +785,7 @@ def check_outcome(h, expect, tag_origin=0):
     want = expect.outcome
     assert got.loads == want.loads, f"loads {got.loads} != {want.loads}"
     assert got.stores == want.stores, f"stores {got.stores} != {want.stores}"
+    assert got.builds == want.builds, f"builds {got.builds} != {want.builds}"
     assert len(got.runs) == len(want.runs), f"{len(got.runs)} runs, expected {len(want.runs)}"
     for k, (run, expected) in enumerate(zip(got.runs, want.runs)):
         nlists, npairs, tag, run_set = run
@@ -781,7 +888,7 @@ async def test_step(dut):
 
 BAD_DESCRIPTORS = [
     ("opcode 0", image.descriptor(0x00)),
-    ("opcode 9", image.descriptor(0x09, address=0x1000)),
+    ("opcode 0x0A", image.descriptor(0x0A, address=0x1000)),
     ("opcode 0xFF", image.descriptor(0xFF)),
     ("reserved bit 12", image.descriptor(image.OP_FENCE, extra=1 << 12)),
     ("reserved bit 23", image.descriptor(image.OP_LOAD_ATOMS, count=10, address=ATOMS, extra=1 << 23)),
@@ -1581,3 +1688,399 @@ async def test_tilt_kept_in_flight(dut):
     assert seen["rewritten 0"] > 50 and seen["rewritten 1"] > 50, \
         "the registers never differed from a busy set"
     assert seen["both busy"] > 50
+
+
+# -----------------------------------------------------------------------------
+# List builds and runs of the built list
+# -----------------------------------------------------------------------------
+CELLS = 0x4400_0000
+ROWS = 0x4500_0000
+BUILT = 0x4600_0000
+
+
+def build_list(address=BUILT, capacity=5000, cells=CELLS, rows=0, excl=False, extra=0):
+    return builder.build_descriptor(address, capacity, cells, rows, excl, extra)
+
+
+def run_built(energy=True, virial=True, extra=0):
+    return builder.run_built_descriptor(energy, virial, extra)
+
+
+def grid_settings(grid):
+    regs = grid.registers()
+    return dict(grid_size=regs["GRID_SIZE"], grid_ctrl=regs["GRID_CTRL"], home_lo=regs["HOME_LO"],
+                home_hi=regs["HOME_HI"])
+
+
+async def expect_stop(h, ring, what, size=32, abort=True, expect=None):
+    """Runs a ring that the model says stops, and checks the stop. expect
+    carries the state that earlier rings left, or a new one starts."""
+    dut = h.dut
+    h.place_ring(ring, size=size)
+    expect = expect or Expect(h)
+    expect.execute(ring)
+    assert expect.error is not None, f"{what}: the model finds no error"
+    h.outcome = Outcome()
+    errors_before = len(h.errors)
+    h.set_tail(len(ring))
+    await h.until(lambda: len(h.errors) > errors_before, what=what)
+    await h.cycles(3)
+    cause, addr, index = expect.error
+    assert h.errors[-1][1:] == (cause, addr), f"{what}: error {h.errors[-1][1:]}, expected {(cause, addr)}"
+    assert dut_value(dut, "ring_head") == index, f"{what}: head"
+    assert len(h.errors) == errors_before + 1
+    check_outcome(h, expect)
+    if abort:
+        await h.abort()
+        await settle(h)
+    return expect
+
+
+BUILD_BAD = [
+    ("reserved bit 13", build_list(extra=1 << 13)),
+    ("reserved bit 31", build_list(extra=1 << 31)),
+    ("irq on a build", build_list(extra=1 << 8)),
+    ("clear on a build", build_list(extra=1 << 9)),
+    ("energy on a build", build_list(extra=1 << 10)),
+    ("arg on a build", build_list(extra=5 << 16)),
+    ("rows without excl", build_list(rows=ROWS)),
+    ("misaligned rows without excl", build_list(rows=0x4)),
+    ("misaligned list", build_list(address=BUILT + 0x20)),
+    ("misaligned cells", build_list(cells=CELLS + 0x1)),
+    ("misaligned cells high", build_list(cells=CELLS + 0x2_0000_0000 + 0x10)),
+    ("misaligned rows", build_list(rows=ROWS + 0x8, excl=True)),
+    ("reserved before misaligned", build_list(address=BUILT + 0x20, extra=1 << 14)),
+    ("built with a count", run_built(extra=1 << 32)),
+    ("built with an address", run_built(extra=BUILT << 64)),
+    ("built with npairs", run_built(extra=7 << 128)),
+    ("built flag on a fence", image.Descriptor(image.fence().word | 1 << 12)),
+    ("built flag on a store", image.Descriptor(image.store_forces(FORCES).word | 1 << 12)),
+    ("cells high on a run", image.Descriptor(image.run_pairs(LIST, 1, 2).word | 1 << 170)),
+]
+
+
+@cocotb.test()
+async def test_build_decode(dut):
+    """BUILD_LIST and a run of the built list stop at decode with their cause,
+    after earlier work, and start nothing."""
+    h = await start(dut, seed=31)
+    for round_index, (name, bad) in enumerate(BUILD_BAD):
+        ring = [image.load_atoms(ATOMS, 40 + round_index), image.fence(irq=False), bad, image.fence(irq=True)]
+        await expect_stop(h, ring, name, size=8)
+        assert not h.build_log, f"{name}: a build started"
+        assert not h.irq_fence, f"{name}: the fence after the stop completed"
+
+
+# Grids and whether the RANGE check passes them, from the limits of the
+# specification and their boundaries
+RANGE_CASES = [
+    ("smallest open grid", builder.Grid(1, 1, 1, 1, (False, False, False)), True),
+    ("reset values", None, True),
+    ("nx 0", builder.Grid(0, 4, 4, 1, (False, False, False)), False),
+    ("ny 0", builder.Grid(4, 0, 4, 1, (False, False, False)), False),
+    ("nz 0", builder.Grid(4, 4, 0, 1, (False, False, False)), False),
+    ("nx 64", builder.Grid(64, 8, 8, 1, (True, True, True), (0, 0, 0), (63, 7, 7)), True),
+    ("nx 65", builder.Grid(65, 2, 2, 1, (False, False, False)), False),
+    ("ny 65", builder.Grid(2, 65, 2, 1, (False, False, False)), False),
+    ("nz 127", builder.Grid(2, 2, 127, 1, (False, False, False)), False),
+    ("4,096 cells", builder.Grid(64, 64, 1, 1, (True, True, False), (0, 0, 0), (63, 63, 0)), True),
+    ("4,100 cells", builder.Grid(41, 10, 10, 1, (False, False, False)), False),
+    ("64 cubed", builder.Grid(64, 64, 64, 2, (True, True, True)), False),
+    ("reach 0", builder.Grid(8, 8, 8, 0, (True, True, True)), False),
+    ("reach 2", builder.Grid(8, 8, 8, 2, (True, True, True), (0, 0, 0), (7, 7, 7)), True),
+    ("reach 3", builder.Grid(8, 8, 8, 3, (True, True, True)), False),
+    ("periodic x 3 cells reach 1", builder.Grid(3, 1, 1, 1, (True, False, False)), True),
+    ("periodic x 2 cells reach 1", builder.Grid(2, 1, 1, 1, (True, False, False)), False),
+    ("periodic y 5 cells reach 2", builder.Grid(1, 5, 1, 2, (False, True, False)), True),
+    ("periodic y 4 cells reach 2", builder.Grid(1, 4, 1, 2, (False, True, False)), False),
+    ("periodic z 2 cells reach 1", builder.Grid(4, 4, 2, 1, (False, False, True)), False),
+    ("open z 2 cells reach 2", builder.Grid(4, 4, 2, 2, (False, False, False)), True),
+    ("home hi x last cell", builder.Grid(6, 6, 6, 1, (True, True, True), (0, 0, 0), (5, 2, 2)), True),
+    ("home hi x past", builder.Grid(6, 6, 6, 1, (True, True, True), (0, 0, 0), (6, 2, 2)), False),
+    ("home hi y past", builder.Grid(6, 6, 6, 1, (True, True, True), (0, 0, 0), (2, 6, 2)), False),
+    ("home hi z past", builder.Grid(6, 6, 6, 1, (True, True, True), (0, 0, 0), (2, 2, 63)), False),
+    ("home lo x past", builder.Grid(6, 6, 6, 1, (True, True, True), (6, 0, 0), (5, 5, 5)), False),
+    ("home lo z past", builder.Grid(6, 6, 6, 1, (True, True, True), (0, 0, 6), (5, 5, 5)), False),
+    ("empty window", builder.Grid(6, 6, 6, 1, (True, True, True), (5, 0, 0), (2, 5, 5)), True),
+]
+
+
+@cocotb.test()
+async def test_build_range(dut):
+    """The grid registers are checked when BUILD_LIST is taken: each limit at
+    its boundary, and a build stopped by the check keeps the list held."""
+    h = await start(dut, seed=32)
+    h.build_plans = {BUILT: BuildPlan(nlists=7, npairs=300, cycles=30)}
+    good = builder.Grid(4, 4, 4, 1, (True, True, True), (0, 0, 0), (3, 3, 3))
+    h.set_regs(**grid_settings(good))
+    ring = [image.load_atoms(ATOMS, 64), build_list(), image.fence(irq=False)]
+    h.place_ring(ring, size=8)
+    h.set_tail(len(ring))
+    await settle(h)
+    assert dut_value(dut, "loaded") & LOADED_LIST
+    held = (dut_value(dut, "list_nlists"), dut_value(dut, "list_npairs"))
+    assert held == (7, 300)
+    await h.abort()
+    await settle(h)
+
+    second = BUILT + 0x10000
+    h.build_plans[second] = BuildPlan(nlists=2, npairs=20, cycles=20)
+    for name, grid, passes in RANGE_CASES:
+        if grid is None:
+            h.set_regs(grid_size=GRID_SIZE_RESET, grid_ctrl=GRID_CTRL_RESET, home_lo=0, home_hi=0)
+        else:
+            h.set_regs(**grid_settings(grid))
+        ring = [image.load_atoms(ATOMS, 64), image.fence(irq=False), build_list(address=second),
+                image.fence(irq=True)]
+        if passes:
+            h.place_ring(ring, size=8)
+            expect = Expect(h)
+            expect.execute(ring)
+            assert expect.error is None, f"{name}: the model refuses the grid"
+            h.outcome = Outcome()
+            errors_before = len(h.errors)
+            h.set_tail(len(ring))
+            await settle(h)
+            check_outcome(h, expect)
+            assert len(h.errors) == errors_before, f"{name}: error {h.errors[-1]}"
+            assert (dut_value(dut, "list_nlists"), dut_value(dut, "list_npairs")) == (2, 20)
+            assert dut_value(dut, "loaded") & LOADED_LIST
+            await h.abort()
+            await settle(h)
+        else:
+            builds = len(h.build_log)
+            loaded = dut_value(dut, "loaded") & LOADED_LIST
+            counts = (dut_value(dut, "list_nlists"), dut_value(dut, "list_npairs"))
+            expect = await expect_stop(h, ring, name, size=8, abort=False)
+            assert expect.error[0] == CAUSE_RANGE, f"{name}: the model gives {expect.error}"
+            assert len(h.build_log) == builds, f"{name}: the builder started"
+            assert dut_value(dut, "loaded") & LOADED_LIST == loaded, f"{name}: built list changed"
+            assert (dut_value(dut, "list_nlists"), dut_value(dut, "list_npairs")) == counts
+            await h.abort()
+            await settle(h)
+
+
+@cocotb.test()
+async def test_build_not_loaded(dut):
+    """BUILD_LIST needs the atoms, and a bad grid ranks before missing atoms."""
+    h = await start(dut, seed=33)
+    ring = [image.load_types(TYPES, 3), build_list(), image.fence()]
+    await expect_stop(h, ring, "build without atoms")
+    assert h.errors[-1][1] == CAUSE_NOT_LOADED
+    assert not h.build_log
+
+    h.set_regs(**grid_settings(builder.Grid(2, 2, 2, 1, (True, False, False))))
+    await expect_stop(h, ring, "bad grid without atoms")
+    assert h.errors[-1][1] == CAUSE_RANGE
+    h.set_regs(grid_size=GRID_SIZE_RESET, grid_ctrl=GRID_CTRL_RESET, home_lo=0, home_hi=0)
+
+    # Atoms cut short by an error and an abort are not loaded
+    h.fail_load = {ATOMS + 0x4000}
+    await expect_stop(h, [image.load_atoms(ATOMS + 0x4000, 30)], "failed atom load")
+    h.fail_load = set()
+    await expect_stop(h, [build_list()], "build after a failed load")
+    assert h.errors[-1][1] == CAUSE_NOT_LOADED
+
+
+@cocotb.test()
+async def test_build_step(dut):
+    """A build waits for every earlier descriptor, every later one waits for
+    it, and a run of the built list reads it with its counts."""
+    h = await start(dut, seed=34)
+    h.run_length = lambda nlists, npairs: 200
+    h.build_plans = {BUILT: BuildPlan(nlists=12, npairs=1000, cycles=150)}
+    grid = builder.Grid(5, 5, 5, 2, (True, True, True), (0, 0, 0), (4, 4, 4))
+    h.set_regs(**grid_settings(grid))
+    ring = setup_ring() + [
+        image.run_pairs(LIST, 8, 300),
+        image.store_forces(FORCES, clear=True),
+        build_list(capacity=0x1234_5678, rows=ROWS + 0x1_0000_0000, excl=True,
+                   cells=CELLS + 0xAB_0000_0040),
+        run_built(energy=True, virial=False),
+        run_built(energy=False, virial=True),
+        image.load_table(3, TABLE),
+        image.fence(irq=True),
+    ]
+    h.place_ring(ring, size=32)
+    expect = Expect(h)
+    expect.execute(ring)
+    assert expect.error is None
+    h.set_tail(len(ring))
+    await settle(h)
+    check_outcome(h, expect)
+    assert h.outcome.builds == [(BUILT, 0x1234_5678, CELLS + 0xAB_0000_0040, ROWS + 0x1_0000_0000, 1)]
+
+    # Order: after the store's responses, before the later runs and the load
+    start_at = h.build_log[0][0]
+    first_run, built_a, built_b = h.run_log
+    assert start_at > first_run.issue_end + TAG_HOLD
+    assert start_at > h.store_starts[0][0] and start_at > h.reduce_clears[0]
+    done_at = start_at + 150
+    assert built_a.start > done_at and built_b.start > done_at
+    load_job = [job for job in h.list_log if job.addr == BUILT]
+    assert len(load_job) == 2 and all(job.accepted > done_at for job in load_job), "built list read early"
+    assert all(job.beats == list_beats(12, 1000) for job in load_job)
+    assert (built_a.nlists, built_a.npairs) == (12, 1000)
+
+    # Results
+    assert dut_value(dut, "loaded") == expect.loaded_register()
+    assert dut_value(dut, "loaded") & LOADED_LIST
+    assert (dut_value(dut, "list_nlists"), dut_value(dut, "list_npairs")) == (12, 1000)
+    assert dut_value(dut, "completed") == expect.completed == len(ring)
+    assert dut_value(dut, "runs_started") == 3
+    assert len(h.irq_fence) == 1
+
+
+@cocotb.test()
+async def test_build_empty(dut):
+    """An empty window builds no list, and a run of it reads nothing."""
+    h = await start(dut, seed=35)
+    h.build_plans = {BUILT: BuildPlan(nlists=0, npairs=0, cycles=10)}
+    h.set_regs(**grid_settings(builder.Grid(3, 3, 3, 1, (True, True, True), (2, 0, 0), (1, 2, 2))))
+    ring = setup_ring() + [build_list(capacity=0), run_built(), image.fence(irq=True)]
+    h.place_ring(ring, size=16)
+    expect = Expect(h)
+    expect.execute(ring)
+    h.set_tail(len(ring))
+    await settle(h)
+    check_outcome(h, expect)
+    assert not [job for job in h.list_log if job.addr == BUILT]
+    assert dut_value(dut, "loaded") & LOADED_LIST
+    assert dut_value(dut, "completed") == len(ring)
+
+
+@cocotb.test()
+async def test_run_built_without_list(dut):
+    """A run of the built list with none held stops with NOT_LOADED, after
+    reset, after a failed build and after an aborted one."""
+    h = await start(dut, seed=36)
+    ring = setup_ring() + [run_built(), image.fence()]
+    await expect_stop(h, ring, "no build since reset")
+    assert h.errors[-1][1] == CAUSE_NOT_LOADED
+    assert not h.list_log and not h.run_log
+
+    h.build_plans = {BUILT: BuildPlan("stop", cause=CAUSE_LIST_FULL, cycles=60)}
+    expect = await expect_stop(h, setup_ring() + [build_list(), run_built()], "failed build")
+    assert h.errors[-1][1] == CAUSE_LIST_FULL
+    expect.error = None
+    expect.outcome = Outcome()
+    await expect_stop(h, [run_built()], "run after a failed build", expect=expect)
+    assert h.errors[-1][1] == CAUSE_NOT_LOADED
+
+    # A good build, then a build cut by an abort: no list is held after it
+    h.build_plans = {BUILT: BuildPlan(nlists=3, npairs=30, cycles=20),
+                     BUILT + 0x1000: BuildPlan(nlists=4, npairs=40, cycles=3000)}
+    h.place_ring([build_list(), build_list(address=BUILT + 0x1000)], size=8)
+    builds = len(h.build_log)
+    h.set_tail(2)
+    await h.until(lambda: len(h.build_log) == builds + 2, what="second build")
+    assert (dut_value(dut, "list_nlists"), dut_value(dut, "list_npairs")) == (3, 30)
+    await h.cycles(20)
+    assert dut_value(dut, "loaded") & LOADED_LIST == 0, "list held while a build runs"
+    await h.abort()
+    await FallingEdge(dut.clk)
+    assert dut_value(dut, "lb_drain") == 1
+    await settle(h)
+    assert dut_value(dut, "loaded") & LOADED_LIST == 0
+    assert (dut_value(dut, "list_nlists"), dut_value(dut, "list_npairs")) == (3, 30)
+    expect = Expect(h)
+    expect.execute(setup_ring())
+    expect.outcome = Outcome()
+    await expect_stop(h, [run_built()], "run after an aborted build", expect=expect)
+    assert h.errors[-1][1] == CAUSE_NOT_LOADED
+
+
+@cocotb.test()
+async def test_build_errors(dut):
+    """Builder stops name the build with their cause, a write error stops it at
+    once as AXI_WRITE, and a stop and a write error together give AXI_WRITE."""
+    h = await start(dut, seed=37)
+    cases = [
+        ("list full", BuildPlan("stop", cause=CAUSE_LIST_FULL, cycles=80), CAUSE_LIST_FULL),
+        ("index", BuildPlan("stop", cause=CAUSE_INDEX, cycles=5), CAUSE_INDEX),
+        ("list format", BuildPlan("stop", cause=CAUSE_LIST_FORMAT, cycles=40), CAUSE_LIST_FORMAT),
+        ("read error", BuildPlan("stop", cause=CAUSE_AXI_READ, cycles=200), CAUSE_AXI_READ),
+        ("write error", BuildPlan("write error", cycles=100), CAUSE_AXI_WRITE),
+        ("stop with a write error", BuildPlan("both", cause=CAUSE_LIST_FULL, cycles=60), CAUSE_AXI_WRITE),
+    ]
+    for name, plan, cause in cases:
+        h.build_plans = {BUILT: BuildPlan(nlists=5, npairs=50, cycles=10), BUILT + 0x2000: plan}
+        ring = setup_ring() + [build_list(), run_built(), build_list(address=BUILT + 0x2000),
+                               run_built(), image.fence(irq=True)]
+        h.place_ring(ring, size=16)
+        expect = Expect(h)
+        expect.execute(ring)
+        assert expect.error and expect.error[0] == cause, f"{name}: model {expect.error}"
+        h.outcome = Outcome()
+        errors_before = len(h.errors)
+        drains = len(h.drain_log)
+        h.set_tail(len(ring))
+        await h.until(lambda: len(h.errors) > errors_before, what=name)
+        await h.cycles(3)
+        assert h.errors[-1][1:] == expect.error[:2], f"{name}: {h.errors[-1]}"
+        assert dut_value(dut, "ring_head") == expect.error[2]
+        check_outcome(h, expect)
+        assert len(h.run_log) >= 1 and len(h.build_log) == 2
+        if plan.outcome != "stop":
+            # Stopped at the write error, not at the builder's report
+            assert h.drain_log[drains] <= h.build_log[1][0] + plan.cycles + 4, f"{name}: late drain"
+        assert dut_value(dut, "loaded") & LOADED_LIST == 0
+        assert (dut_value(dut, "list_nlists"), dut_value(dut, "list_npairs")) == (5, 50)
+        assert not h.irq_fence
+        await h.abort()
+        await settle(h)
+        await h.reset()
+        await h.until(lambda: dut_value(dut, "status_sweep") == 0, what="sweep")
+
+
+@cocotb.test()
+async def test_built_list_kept(dut):
+    """The built list stays through LOAD_ATOMS, the error stop of another
+    descriptor and an abort, and reset clears it."""
+    h = await start(dut, seed=38)
+    h.build_plans = {BUILT: BuildPlan(nlists=9, npairs=500, cycles=25)}
+    h.run_length = lambda nlists, npairs: 60
+    ring = setup_ring() + [build_list(), image.load_atoms(ATOMS + 0x8000, 50), run_built(),
+                           image.fence()]
+    h.place_ring(ring, size=16)
+    expect = Expect(h)
+    expect.execute(ring)
+    h.set_tail(len(ring))
+    await settle(h)
+    check_outcome(h, expect)
+    assert dut_value(dut, "loaded") & LOADED_LIST
+    await h.abort()
+    await settle(h)
+    assert dut_value(dut, "loaded") & LOADED_LIST, "built list lost in an abort at idle"
+
+    # Error stop of a later store, then an abort
+    h.fail_store = {FORCES}
+    expect.outcome = Outcome()
+    await expect_stop(h, [image.store_forces(FORCES), run_built()], "store write error", expect=expect)
+    assert h.errors[-1][1] == CAUSE_AXI_WRITE
+    h.fail_store = set()
+    assert dut_value(dut, "loaded") & LOADED_LIST, "built list lost in an error stop"
+
+    # Abort in a run of the built list
+    h.run_length = lambda nlists, npairs: 3000
+    h.place_ring([run_built(), image.fence()], size=8)
+    h.set_tail(2)
+    await h.until(lambda: h.run_log and h.run_log[-1].issue_from, what="built run issuing")
+    await h.abort()
+    await settle(h)
+    assert dut_value(dut, "loaded") & LOADED_LIST, "built list lost in an abort"
+    assert (dut_value(dut, "list_nlists"), dut_value(dut, "list_npairs")) == (9, 500)
+
+    # The list still runs
+    h.run_length = lambda nlists, npairs: 60
+    h.place_ring([run_built(), image.fence()], size=8)
+    runs = len(h.run_log)
+    h.set_tail(2)
+    await settle(h)
+    assert (h.run_log[runs].nlists, h.run_log[runs].npairs) == (9, 500)
+    assert h.list_log[-1].addr == BUILT
+
+    await h.reset()
+    await h.cycles(2)
+    assert dut_value(dut, "loaded") == 0
+    assert (dut_value(dut, "list_nlists"), dut_value(dut, "list_npairs")) == (0, 0)

@@ -61,10 +61,17 @@ REGISTERS = [
     (0x09C, "CNT_GAP_MAX", "RO", 0, 0),
     (0x0A0, "ENERGY_LO", "RO", 0, 0),
     (0x0A4, "ENERGY_HI", "RO", 0, 0),
+    (0x0C0, "GRID_SIZE", "RW", 0x00010101, 0x007F7F7F),
+    (0x0C4, "GRID_CTRL", "RW", 0x00000001, 0x00000703),
+    (0x0C8, "HOME_LO", "RW", 0, 0x003F3F3F),
+    (0x0CC, "HOME_HI", "RW", 0, 0x003F3F3F),
+    (0x0D0, "LIST_CUTOFF2", "RW", 0x00A3D70A, MASK32),
+    (0x0D4, "LIST_NLISTS", "RO", 0, 0),
+    (0x0D8, "LIST_NPAIRS", "RO", 0, 0),
 ]
 OFFSET = {name: offset for offset, name, _, _, _ in REGISTERS}
 MAPPED = {offset for offset, _, _, _, _ in REGISTERS}
-UNMAPPED = [0x064, 0x068, 0x07C, 0x0A8, 0x0AC, 0x100, 0x7FC, 0xFFC]
+UNMAPPED = [0x064, 0x068, 0x07C, 0x0A8, 0x0AC, 0x0BC, 0x0DC, 0x100, 0x7FC, 0xFFC]
 
 IRQ_FENCE, IRQ_ERROR, IRQ_ABORT = 1, 2, 4
 
@@ -85,6 +92,8 @@ ENGINE_INPUTS = {
     "runs_started": 0,
     "loaded": 0,
     "atom_count": 0,
+    "list_nlists": 0,
+    "list_npairs": 0,
     "flag_clamp_set": 0,
     "flag_sat_set": 0,
     "evt_issue": 0,
@@ -798,7 +807,7 @@ BOX_OUTPUTS = {"BOX_X": "box_x", "BOX_Y": "box_y", "BOX_Z": "box_z", "CUTOFF2": 
                "FLOOR2": "floor2", "CLASS_MAP": "class_map", **TILT_OUTPUTS}
 WRITABLE_NEIGHBOURS = ("BOX_X", "BOX_Y", "BOX_Z", "CUTOFF2", "FLOOR2", "CLASS_MAP")
 TILT_NEIGHBOURS = WRITABLE_NEIGHBOURS + ("ENERGY_LO", "ENERGY_HI")
-TILT_GAPS = (0x0A8, 0x0AC, 0x0BC, 0x0C0)
+TILT_GAPS = (0x0A8, 0x0AC, 0x0BC)
 
 
 def tilt_values(rng):
@@ -943,3 +952,127 @@ async def test_tilt_byte_strobes(dut):
                 assert resp == OKAY
                 assert got == want, (
                     f"{name} strobe {strobe:04b}: reads 0x{got:08x}, expected 0x{want:08x}")
+
+
+# -----------------------------------------------------------------------------
+# List build registers
+# -----------------------------------------------------------------------------
+LIST_REGISTERS = ("GRID_SIZE", "GRID_CTRL", "HOME_LO", "HOME_HI", "LIST_CUTOFF2")
+LIST_OUTPUTS = {"GRID_SIZE": "grid_size", "GRID_CTRL": "grid_ctrl", "HOME_LO": "home_lo",
+                "HOME_HI": "home_hi", "LIST_CUTOFF2": "list_cutoff2"}
+LIST_GAPS = (0x0BC, 0x0DC)
+
+
+def check_list_outputs(dut, reference):
+    for name, port in LIST_OUTPUTS.items():
+        got = int(getattr(dut, port).value)
+        want = reference.regs[name]
+        assert got == want, f"{port} is 0x{got:08x}, {name} holds 0x{want:08x}"
+
+
+async def check_list_reads(tb, reference):
+    for name in LIST_REGISTERS + ("LIST_NLISTS", "LIST_NPAIRS", "BOX_CY"):
+        offset = model.OFFSET[name]
+        want, mask, _ = reference.read(offset)
+        got = await tb.read_ok(offset)
+        assert got & mask == want, f"{name} reads 0x{got:08x}, expected 0x{want:08x}"
+    for offset in LIST_GAPS:
+        assert await tb.read(offset) == (0, SLVERR), f"0x{offset:03x} is not unmapped"
+
+
+@cocotb.test()
+async def test_list_reset(dut):
+    """The grid registers and LIST_CUTOFF2 reset to their values, also after
+    being written, with a write in flight at the reset."""
+    tb = Testbench(dut)
+    reference = model.VmdModel(memory=None)
+    await tb.reset()
+    check_list_outputs(dut, reference)
+    await check_list_reads(tb, reference)
+    assert reference.regs["GRID_SIZE"] == 0x00010101 and reference.regs["GRID_CTRL"] == 1
+    assert reference.regs["LIST_CUTOFF2"] == 0x00A3D70A
+
+    rng = random.Random(30)
+    for name in LIST_REGISTERS:
+        await tb.write_ok(model.OFFSET[name], rng.getrandbits(32) | 0x0101_0101)
+    writes = [cocotb.start_soon(tb.write(model.OFFSET[name], MASK32)) for name in LIST_REGISTERS]
+    await tb.cycles(3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await tb.cycles(3)
+    for task in writes:
+        task.cancel()
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    check_list_outputs(dut, reference)
+    await check_list_reads(tb, reference)
+
+
+@cocotb.test()
+async def test_list_access(dut):
+    """Values written to the grid registers read back with their reserved bits
+    zero and reach the outputs, and the counts and LOADED bit 2 read what the
+    engine gives."""
+    tb = Testbench(dut)
+    reference = model.VmdModel(memory=None)
+    await tb.reset()
+    rng = random.Random(31)
+    for name in LIST_REGISTERS:
+        offset = model.OFFSET[name]
+        for count, value in enumerate(tilt_values(rng)):
+            await tb.write_ok(offset, value)
+            reference.write(offset, value)
+            check_list_outputs(dut, reference)
+            want, _, _ = reference.read(offset)
+            assert await tb.read_ok(offset) == want, f"{name} after 0x{value:08x}"
+            if count % 16 == 0:
+                await check_list_reads(tb, reference)
+
+    # Writes to the gaps and the read-only counts change nothing
+    for offset in LIST_GAPS:
+        assert await tb.write(offset, MASK32) == SLVERR
+    for name in ("LIST_NLISTS", "LIST_NPAIRS"):
+        assert await tb.write(model.OFFSET[name], MASK32) == OKAY
+    check_list_outputs(dut, reference)
+    await check_list_reads(tb, reference)
+
+    # Counts and the list-built bit come from the engine
+    for nlists, npairs in ((1, 2), (0xFFFFFFFF, 0x8000_0001), (12345, 678901), (0, 0)):
+        dut.list_nlists.value = nlists
+        dut.list_npairs.value = npairs
+        await tb.cycles(1)
+        assert await tb.read_ok(model.OFFSET["LIST_NLISTS"]) == nlists
+        assert await tb.read_ok(model.OFFSET["LIST_NPAIRS"]) == npairs
+    for loaded in (0x4, 0x7, 0x0C2707, 0x3):
+        dut.loaded.value = loaded
+        await tb.cycles(1)
+        assert await tb.read_ok(model.OFFSET["LOADED"]) == loaded
+    dut.loaded.value = 0
+
+
+@cocotb.test()
+async def test_list_byte_strobes(dut):
+    """Every strobe pattern on each grid register, as one transfer, changes
+    exactly the strobed bytes of its writable fields."""
+    tb = Testbench(dut, master=False)
+    await tb.reset()
+    pins = PinDriver(dut)
+    reader = PinReader(dut)
+    reference = model.VmdModel(memory=None)
+    rng = random.Random(32)
+    for name in LIST_REGISTERS:
+        offset = model.OFFSET[name]
+        patterns = list(range(16))
+        rng.shuffle(patterns)
+        for strobe in patterns:
+            value = rng.getrandbits(32)
+            resp, _ = await pins.write(offset, value, strobe)
+            assert resp == OKAY, f"{name} strobe {strobe:04b} answered {resp}"
+            reference.write(offset, value, strobe)
+            await tb.cycles(1)
+            check_list_outputs(dut, reference)
+            got, resp = await reader.read(offset)
+            want = reference.regs[name]
+            assert resp == OKAY
+            assert got == want, f"{name} strobe {strobe:04b}: reads 0x{got:08x}, expected 0x{want:08x}"

@@ -434,7 +434,7 @@ async def tilt_registers(dut):
             await check_box_registers(env)
 
     # the addresses around them stay unmapped
-    for offset in (0x0A8, 0x0AC, 0x0BC, 0x0C0):
+    for offset in (0x0A8, 0x0AC, 0x0BC, 0x0DC):
         value, resp = await env.read_reg(offset=offset)
         assert resp == AxiResp.SLVERR and value == 0, "read 0x%03x: 0x%x %s" % (offset, value, resp)
 

@@ -278,6 +278,7 @@ localparam FILT_TERM_SHIFT = 3;
 localparam FILT_DIST_SHIFT = 12;
 localparam FILT_R2_SHIFT   = 2;
 localparam FILT_CUT_BIAS   = 8;
+localparam FILT_LAT        = 9;
 
 // Chunk tag, from the walker through the filter to the packer
 localparam LB_LEN_W        = 6;

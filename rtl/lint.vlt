@@ -22,13 +22,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_force_pipe.v" -match "*'energy_satur
 // checker, and every write uses ID 0, so BID is never compared.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_dma.v" -match "*'m_axi_rlast'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_dma.v" -match "*'m_axi_bid'*"
-// A descriptor, list or import beat is taken only when its buffer has room for
-// it and the beat in flight, so the buffer ready is read by the bound checker
-// alone.
+// A descriptor, list, import or builder beat is taken only when its buffer has
+// room for it and the beat in flight, so the buffer ready is read by the bound
+// checker alone.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_dma_clients.v" -match "*'desc_buf_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_dma_clients.v" -match "*'list_buf_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_dma_clients.v" -match "*'hidx_buf_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_dma_clients.v" -match "*'hrec_buf_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_dma_clients.v" -match "*'brd_buf_ready'*"
 // ntypes (ntypes + 1) is even and below 2^13, because the descriptor engine
 // refuses more than 64 types, so its lowest and highest bits are not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_dma_clients.v" -match "*'type_pairs'*"

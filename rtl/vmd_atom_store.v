@@ -12,7 +12,10 @@ module vmd_atom_store (
     gather_valid,
     gather_row,
     gather_pipe,
-    pipe_rec
+    pipe_rec,
+    bld_rd_valid,
+    bld_rd_row,
+    bank_pos
 );
 
   parameter NUM_PIPES = 4;
@@ -38,6 +41,11 @@ module vmd_atom_store (
   input wire [NUM_BANKS*ROW_W-1:0] gather_row;
   input wire [NUM_BANKS*PIPE_IDX_W-1:0] gather_pipe;
   output wire [NUM_PIPES*REC_W-1:0] pipe_rec;
+
+  // List builder reads and raw bank positions
+  input wire [NUM_BANKS-1:0] bld_rd_valid;
+  input wire [NUM_BANKS*ROW_W-1:0] bld_rd_row;
+  output wire [NUM_BANKS*3*POS_W-1:0] bank_pos;
 
   // ==========================================================================
   // Load write decode
@@ -65,11 +73,14 @@ module vmd_atom_store (
       localparam integer BANK_GROUP = b & GROUP_MASK;
       localparam SLOT = b % RECS_PER_BEAT;
 
-      // Loads and gathers never share a cycle. Should they meet, the write wins.
+      // Loads, gathers and builder reads never share a cycle. Should they
+      // meet, the write wins, then the builder.
       wire bank_write = atom_wr_valid && atom_wr_mask[SLOT] &&
           ((write_base & GROUP_MASK[BANK_IDX_W-1:0]) == BANK_GROUP[BANK_IDX_W-1:0]);
-      wire bank_en = bank_write || gather_valid[b];
-      wire [ROW_W-1:0] bank_addr = bank_write ? write_row : gather_row[b*ROW_W+:ROW_W];
+      wire bank_en = bank_write || gather_valid[b] || bld_rd_valid[b];
+      wire [ROW_W-1:0] read_row = bld_rd_valid[b] ? bld_rd_row[b*ROW_W+:ROW_W] :
+          gather_row[b*ROW_W+:ROW_W];
+      wire [ROW_W-1:0] bank_addr = bank_write ? write_row : read_row;
 
       vmd_ram_1rw #(
           .DEPTH (ROWS_PER_BANK),
@@ -83,6 +94,11 @@ module vmd_atom_store (
           .wdata(atom_wr_data[SLOT*REC_W+:REC_W]),
           .rdata(bank_rdata[b*REC_W+:REC_W])
       );
+
+      // Positions straight from the RAM, the cycle after the read
+      assign bank_pos[b*3*POS_W+:POS_W] = bank_rdata[b*REC_W+REC_X_LSB+:POS_W];
+      assign bank_pos[b*3*POS_W+POS_W+:POS_W] = bank_rdata[b*REC_W+REC_Y_LSB+:POS_W];
+      assign bank_pos[b*3*POS_W+2*POS_W+:POS_W] = bank_rdata[b*REC_W+REC_Z_LSB+:POS_W];
     end
   endgenerate
 

@@ -108,6 +108,22 @@ module vmd_dma (
     hrec_ready,
     hrec_data,
     hrec_err,
+    brd_req_valid,
+    brd_req_ready,
+    brd_req_addr,
+    brd_req_beats,
+    brd_valid,
+    brd_ready,
+    brd_data,
+    brd_err,
+    bwr_req_valid,
+    bwr_req_ready,
+    bwr_req_addr,
+    bwr_req_beats,
+    bwr_data_valid,
+    bwr_data_ready,
+    bwr_data,
+    bwr_strb,
     drain,
     dma_idle,
     dma_wr_idle,
@@ -123,7 +139,7 @@ module vmd_dma (
   // Local sizes
   // ==========================================================================
 
-  localparam CLIENTS = 7;
+  localparam CLIENTS = 8;
   localparam CLIENT_W = 3;
   localparam CLIENT_DESC = 0;
   localparam CLIENT_LIST = 1;
@@ -131,10 +147,11 @@ module vmd_dma (
   localparam CLIENT_TYPE = 4;
   localparam CLIENT_HIDX = 5;
   localparam CLIENT_HREC = 6;
+  localparam CLIENT_BUILD = 7;
   // Write errors report client code 5, which import reads never report.
   localparam CLIENT_STORE = 3'd5;
   localparam LOADERS = 3;
-  localparam IMPORTS = 2;
+  localparam STREAMS = 3;
 
   // ==========================================================================
   // Ports
@@ -268,6 +285,26 @@ module vmd_dma (
   output wire [BEAT_W-1:0] hrec_data;
   output wire hrec_err;
 
+  // Builder read
+  input wire brd_req_valid;
+  output wire brd_req_ready;
+  input wire [ADDR_W-1:0] brd_req_addr;
+  input wire [JOB_BEATS_W-1:0] brd_req_beats;
+  output wire brd_valid;
+  input wire brd_ready;
+  output wire [BEAT_W-1:0] brd_data;
+  output wire brd_err;
+
+  // Builder write
+  input wire bwr_req_valid;
+  output wire bwr_req_ready;
+  input wire [ADDR_W-1:0] bwr_req_addr;
+  input wire [JOB_BEATS_W-1:0] bwr_req_beats;
+  input wire bwr_data_valid;
+  output wire bwr_data_ready;
+  input wire [BEAT_W-1:0] bwr_data;
+  input wire [STRB_W-1:0] bwr_strb;
+
   // Drain, status and errors
   input wire drain;
   output wire dma_idle;
@@ -288,9 +325,9 @@ module vmd_dma (
   wire [            LOADERS-1:0] load_job_valid;
   wire [     LOADERS*ADDR_W-1:0] load_job_addr;
   wire [LOADERS*JOB_BEATS_W-1:0] load_job_beats;
-  wire [            IMPORTS-1:0] import_job_valid;
-  wire [     IMPORTS*ADDR_W-1:0] import_job_addr;
-  wire [IMPORTS*JOB_BEATS_W-1:0] import_job_beats;
+  wire [            STREAMS-1:0] stream_job_valid;
+  wire [     STREAMS*ADDR_W-1:0] stream_job_addr;
+  wire [STREAMS*JOB_BEATS_W-1:0] stream_job_beats;
   wire [            CLIENTS-1:0] client_take;
   wire                           beat_valid;
   wire [           CLIENT_W-1:0] beat_client;
@@ -303,6 +340,18 @@ module vmd_dma (
   wire                           wr_err_valid;
   wire                           wr_idle;
   wire                           clients_idle;
+
+  // Write job and data, from the store or the builder
+  wire                           wr_req_valid;
+  wire                           wr_req_ready;
+  wire [             ADDR_W-1:0] wr_req_addr;
+  wire [        JOB_BEATS_W-1:0] wr_req_beats;
+  wire                           wr_done;
+  wire                           wr_data_valid;
+  wire                           wr_data_ready;
+  wire [             BEAT_W-1:0] wr_data;
+  wire [             STRB_W-1:0] wr_strb;
+  reg                            build_owner_reg;
 
   reg                            err_valid_reg;
   reg                            err_write_reg;
@@ -332,16 +381,17 @@ module vmd_dma (
   // Read jobs
   // ==========================================================================
 
-  assign import_job_valid = {hrec_req_valid, hidx_req_valid};
-  assign import_job_addr  = {hrec_req_addr, hidx_req_addr};
-  assign import_job_beats = {hrec_req_beats, hidx_req_beats};
-  assign job_valid        = {import_job_valid, load_job_valid, list_req_valid, dfetch_req_valid};
-  assign job_addr         = {import_job_addr, load_job_addr, list_req_addr, dfetch_req_addr};
-  assign job_beats        = {import_job_beats, load_job_beats, list_req_beats, dfetch_req_beats};
+  assign stream_job_valid = {brd_req_valid, hrec_req_valid, hidx_req_valid};
+  assign stream_job_addr  = {brd_req_addr, hrec_req_addr, hidx_req_addr};
+  assign stream_job_beats = {brd_req_beats, hrec_req_beats, hidx_req_beats};
+  assign job_valid        = {stream_job_valid, load_job_valid, list_req_valid, dfetch_req_valid};
+  assign job_addr         = {stream_job_addr, load_job_addr, list_req_addr, dfetch_req_addr};
+  assign job_beats        = {stream_job_beats, load_job_beats, list_req_beats, dfetch_req_beats};
   assign dfetch_req_ready = job_ready[CLIENT_DESC];
   assign list_req_ready   = job_ready[CLIENT_LIST];
   assign hidx_req_ready   = job_ready[CLIENT_HIDX];
   assign hrec_req_ready   = job_ready[CLIENT_HREC];
+  assign brd_req_ready    = job_ready[CLIENT_BUILD];
 
   vmd_dma_rd u_rd (
       .clk          (clk),
@@ -430,6 +480,10 @@ module vmd_dma (
       .hrec_ready      (hrec_ready),
       .hrec_data       (hrec_data),
       .hrec_err        (hrec_err),
+      .brd_valid       (brd_valid),
+      .brd_ready       (brd_ready),
+      .brd_data        (brd_data),
+      .brd_err         (brd_err),
       .clients_idle    (clients_idle)
   );
 
@@ -437,19 +491,43 @@ module vmd_dma (
   // Write path
   // ==========================================================================
 
+  // Store and builder jobs never overlap, so the job is taken from whichever
+  // asks, and its data from the owner of the job accepted last. During a
+  // drain both data streams are taken and dropped.
+  assign wr_req_valid    = store_req_valid || bwr_req_valid;
+  assign wr_req_addr     = bwr_req_valid ? bwr_req_addr : store_req_addr;
+  assign wr_req_beats    = bwr_req_valid ? bwr_req_beats : store_req_beats;
+  assign store_req_ready = wr_req_ready;
+  assign bwr_req_ready   = wr_req_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      build_owner_reg <= 1'b0;
+    end else if (wr_req_valid && wr_req_ready && !drain) begin
+      build_owner_reg <= bwr_req_valid;
+    end
+  end
+
+  assign wr_data_valid  = build_owner_reg ? bwr_data_valid : sdata_valid;
+  assign wr_data        = build_owner_reg ? bwr_data : sdata_data;
+  assign wr_strb        = build_owner_reg ? bwr_strb : sdata_strb;
+  assign sdata_ready    = wr_data_ready && (drain || !build_owner_reg);
+  assign bwr_data_ready = wr_data_ready && (drain || build_owner_reg);
+  assign store_done     = wr_done && !build_owner_reg;
+
   vmd_dma_wr u_wr (
       .clk            (clk),
       .rst_n          (rst_n),
       .drain          (drain),
-      .store_req_valid(store_req_valid),
-      .store_req_ready(store_req_ready),
-      .store_req_addr (store_req_addr),
-      .store_req_beats(store_req_beats),
-      .store_done     (store_done),
-      .sdata_valid    (sdata_valid),
-      .sdata_ready    (sdata_ready),
-      .sdata_data     (sdata_data),
-      .sdata_strb     (sdata_strb),
+      .store_req_valid(wr_req_valid),
+      .store_req_ready(wr_req_ready),
+      .store_req_addr (wr_req_addr),
+      .store_req_beats(wr_req_beats),
+      .store_done     (wr_done),
+      .sdata_valid    (wr_data_valid),
+      .sdata_ready    (wr_data_ready),
+      .sdata_data     (wr_data),
+      .sdata_strb     (wr_strb),
       .m_axi_awaddr   (m_axi_awaddr),
       .m_axi_awlen    (m_axi_awlen),
       .m_axi_awvalid  (m_axi_awvalid),

@@ -55,6 +55,10 @@ module vmd_dma_clients (
     hrec_ready,
     hrec_data,
     hrec_err,
+    brd_valid,
+    brd_ready,
+    brd_data,
+    brd_err,
     clients_idle
 );
 
@@ -64,7 +68,7 @@ module vmd_dma_clients (
   // Local sizes
   // ==========================================================================
 
-  localparam CLIENTS = 7;
+  localparam CLIENTS = 8;
   localparam CLIENT_W = 3;
   localparam CLIENT_DESC = 3'd0;
   localparam CLIENT_LIST = 3'd1;
@@ -73,14 +77,15 @@ module vmd_dma_clients (
   localparam CLIENT_TYPE = 3'd4;
   localparam CLIENT_HIDX = 3'd5;
   localparam CLIENT_HREC = 3'd6;
+  localparam CLIENT_BUILD = 3'd7;
   localparam LOADERS = 3;
   localparam LOAD_ATOM = 0;
   localparam LOAD_TABLE = 1;
   localparam LOAD_TYPE = 2;
 
   // Buffer depths cover the three-cycle loop from landing read to credit
-  // return, so the list and import streams run at one beat per cycle and
-  // descriptors at half.
+  // return, so the list, import and builder streams run at one beat per
+  // cycle and descriptors at half.
   localparam DESC_DEPTH = 2;
   localparam LIST_DEPTH = 3;
   localparam IMPORT_DEPTH = 3;
@@ -164,6 +169,12 @@ module vmd_dma_clients (
   output wire [BEAT_W-1:0] hrec_data;
   output wire hrec_err;
 
+  // Builder stream
+  output wire brd_valid;
+  input wire brd_ready;
+  output wire [BEAT_W-1:0] brd_data;
+  output wire brd_err;
+
   output wire clients_idle;
 
   // ==========================================================================
@@ -179,6 +190,7 @@ module vmd_dma_clients (
   wire                     arrive_type = beat_valid && beat_client == CLIENT_TYPE;
   wire                     arrive_hidx = beat_valid && beat_client == CLIENT_HIDX;
   wire                     arrive_hrec = beat_valid && beat_client == CLIENT_HREC;
+  wire                     arrive_brd = beat_valid && beat_client == CLIENT_BUILD;
   wire                     beat_desc = arrive_desc && !drain;
   wire                     beat_list = arrive_list && !drain;
   wire                     beat_atom = beat_valid && beat_client == CLIENT_ATOM && !drain;
@@ -186,6 +198,7 @@ module vmd_dma_clients (
   wire                     beat_type = arrive_type && !drain;
   wire                     beat_hidx = arrive_hidx && !drain;
   wire                     beat_hrec = arrive_hrec && !drain;
+  wire                     beat_brd = arrive_brd && !drain;
 
   // Stream buffers
   wire                     desc_buf_valid;
@@ -197,6 +210,7 @@ module vmd_dma_clients (
   wire                     list_buf_ready;
   wire                     hidx_buf_ready;
   wire                     hrec_buf_ready;
+  wire                     brd_buf_ready;
 
   // Import buffers, data with the response flag on top
   wire                     hidx_buf_valid;
@@ -205,6 +219,9 @@ module vmd_dma_clients (
   wire                     hrec_buf_valid;
   wire [    BUF_CNT_W-1:0] hrec_buf_count;
   wire [IMPORT_BEAT_W-1:0] hrec_buf_data;
+  wire                     brd_buf_valid;
+  wire [    BUF_CNT_W-1:0] brd_buf_count;
+  wire [IMPORT_BEAT_W-1:0] brd_buf_data;
 
   // Atom loader
   reg                      aload_busy_reg;
@@ -344,6 +361,34 @@ module vmd_dma_clients (
       ({1'b0, hidx_buf_count} + {{BUF_CNT_W{1'b0}}, arrive_hidx}) < IMPORT_DEPTH;
   assign client_take[CLIENT_HREC] =
       ({1'b0, hrec_buf_count} + {{BUF_CNT_W{1'b0}}, arrive_hrec}) < IMPORT_DEPTH;
+
+  // ==========================================================================
+  // Builder buffer
+  // ==========================================================================
+
+  vmd_fifo #(
+      .WIDTH(IMPORT_BEAT_W),
+      .DEPTH(IMPORT_DEPTH),
+      .CNT_W(BUF_CNT_W)
+  ) u_brd_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (drain),
+      .in_valid (beat_brd),
+      .in_ready (brd_buf_ready),
+      .in_data  ({beat_err, beat_data}),
+      .out_valid(brd_buf_valid),
+      .out_ready(brd_ready && live),
+      .out_data (brd_buf_data),
+      .count    (brd_buf_count)
+  );
+
+  assign brd_valid = brd_buf_valid && live;
+  assign brd_data = brd_buf_data[BEAT_W-1:0];
+  assign brd_err = brd_buf_data[BEAT_W];
+
+  assign client_take[CLIENT_BUILD] =
+      ({1'b0, brd_buf_count} + {{BUF_CNT_W{1'b0}}, arrive_brd}) < IMPORT_DEPTH;
 
   // ==========================================================================
   // Atom loader
@@ -542,6 +587,7 @@ module vmd_dma_clients (
 
   assign clients_idle = (desc_buf_count == 0) && (list_buf_count == 0) && !aload_busy_reg &&
       !atom_valid_reg && !aload_done_reg && !tload_busy_reg && !tload_done_reg &&
-      !yload_busy_reg && !yload_done_reg && (hidx_buf_count == 0) && (hrec_buf_count == 0);
+      !yload_busy_reg && !yload_done_reg && (hidx_buf_count == 0) && (hrec_buf_count == 0) &&
+      (brd_buf_count == 0);
 
 endmodule

@@ -38,13 +38,15 @@ module vmd_dma_rd (
   // Local sizes
   // ==========================================================================
 
-  localparam CLIENTS = 7;
+  localparam CLIENTS = 8;
   localparam CLIENT_W = 3;
   localparam CLIENT_LIST = 1;
   localparam CLIENT_HIDX = 5;
   localparam CLIENT_HREC = 6;
+  localparam CLIENT_BUILD = 7;
   localparam CLIENT_SLOTS = 4;
   localparam HREC_SLOTS = READ_SLOTS - 2;
+  localparam BUILD_SLOTS = READ_SLOTS - 1;
   localparam CLIENT_CNT_W = 4;
   localparam SLOT_IDX_W = 4;
   localparam BEAT_IDX_W = 4;
@@ -168,6 +170,7 @@ module vmd_dma_rd (
   wire                          ar_any;
   wire                          ar_push;
   wire                          ar_push_ready;
+  wire                          ar_import;
   reg  [            ADDR_W-1:0] ar_push_addr;
   reg  [        BEAT_IDX_W-1:0] ar_push_len;
   reg  [        READ_SLOTS-1:0] slot_alloc;
@@ -274,12 +277,14 @@ module vmd_dma_rd (
   end
 
   // List reads take any free slot and import records all but two, so that
-  // the index list and a descriptor fetch always find one. Every other client
-  // holds at most four.
+  // the index list and a descriptor fetch always find one. Builder reads
+  // leave one for the descriptor fetch. Every other client holds at most four.
   always @(*) begin
     for (c = 0; c < CLIENTS; c = c + 1) begin
       if (c == CLIENT_HREC) begin
         below_limit[c] = client_cnt_reg[c] < HREC_SLOTS[CLIENT_CNT_W-1:0];
+      end else if (c == CLIENT_BUILD) begin
+        below_limit[c] = client_cnt_reg[c] < BUILD_SLOTS[CLIENT_CNT_W-1:0];
       end else begin
         below_limit[c] = client_cnt_reg[c] < CLIENT_SLOTS[CLIENT_CNT_W-1:0];
       end
@@ -319,6 +324,9 @@ module vmd_dma_rd (
       slot_alloc[s] = ar_push && (free_slot == s[SLOT_IDX_W-1:0]);
     end
   end
+
+  // Import and builder reads deliver their beats with the response.
+  assign ar_import = ar_grant[CLIENT_HIDX] || ar_grant[CLIENT_HREC] || ar_grant[CLIENT_BUILD];
 
   // Address stage with a skid entry, so the push side sees a registered ready
   assign ar_push_ready = !ar_skid_valid_reg;
@@ -433,7 +441,7 @@ module vmd_dma_rd (
           slot_discard_reg[s] <= 1'b0;
           slot_err_reg[s]     <= 1'b0;
           slot_full_reg[s]    <= 1'b0;
-          slot_import_reg[s]  <= ar_grant[CLIENT_HIDX] || ar_grant[CLIENT_HREC];
+          slot_import_reg[s]  <= ar_import;
           slot_tag_reg[s]     <= list_tag_reg;
           slot_client_reg[s]  <= ar_client;
           slot_last_reg[s]    <= ar_push_len;
@@ -493,7 +501,7 @@ module vmd_dma_rd (
   generate
     for (g = 0; g < CLIENTS; g = g + 1) begin : g_order
       localparam ORDER_DEPTH = (g == CLIENT_LIST) ? READ_SLOTS :
-          ((g == CLIENT_HREC) ? HREC_SLOTS : CLIENT_SLOTS);
+          ((g == CLIENT_HREC) ? HREC_SLOTS : ((g == CLIENT_BUILD) ? BUILD_SLOTS : CLIENT_SLOTS));
       // Ready and count stay open, since the slots bound the occupancy.
       wire                   order_push_ready;
       wire [ORDER_CNT_W-1:0] order_count;
@@ -525,11 +533,12 @@ module vmd_dma_rd (
     end
   end
 
-  // Import beats carry their read response. From the first errored beat of a
-  // burst on, every beat is marked.
+  // Import and builder beats carry their read response. From the first
+  // errored beat of a burst on, every beat is marked.
   always @(*) begin
     for (c = 0; c < CLIENTS; c = c + 1) begin
-      head_err[c] = (c == CLIENT_HIDX || c == CLIENT_HREC) && slot_err_reg[head_slot[c]] &&
+      head_err[c] = (c == CLIENT_HIDX || c == CLIENT_HREC || c == CLIENT_BUILD) &&
+          slot_err_reg[head_slot[c]] &&
           (slot_err_beat_reg[head_slot[c]] <= head_rd_cnt[c]);
     end
   end
@@ -587,8 +596,8 @@ module vmd_dma_rd (
   // Error report and status
   // ==========================================================================
 
-  // One report per read, on its first beat with SLVERR or DECERR. Import
-  // reads report none, since their beats carry the response.
+  // One report per read, on its first beat with SLVERR or DECERR. Import and
+  // builder reads report none, since their beats carry the response.
   always @(posedge clk) begin
     if (!rst_n) begin
       err_valid_reg <= 1'b0;

@@ -41,3 +41,12 @@ vmd_list_streamer_parse.v
 vmd_list_streamer_deal.v
 vmd_jfifo.v
 vmd_top.v
+vmd_list_builder.v
+vmd_list_builder_walk.v
+vmd_list_builder_cells.v
+vmd_list_builder_chunks.v
+vmd_list_builder_filter.v
+vmd_list_builder_lane.v
+vmd_list_builder_pack.v
+vmd_list_builder_excl.v
+vmd_list_builder_out.v

@@ -163,6 +163,11 @@ module vmd_top (
   wire [                       R2_W-1:0] cutoff2;
   wire [                       R2_W-1:0] floor2;
   wire [                     CMAP_W-1:0] class_map;
+  wire [                           31:0] grid_size;
+  wire [                           31:0] grid_ctrl;
+  wire [                           31:0] home_lo;
+  wire [                           31:0] home_hi;
+  wire [                       R2_W-1:0] list_cutoff2;
 
   // Status, errors and interrupts
   wire                                   status_busy;
@@ -180,6 +185,8 @@ module vmd_top (
   wire [                           31:0] runs_started;
   wire [                           22:0] loaded;
   wire [                 ATOM_CNT_W-1:0] atom_count;
+  wire [               DESC_COUNT_W-1:0] list_nlists;
+  wire [              DESC_NPAIRS_W-1:0] list_npairs;
   wire                                   evt_run_active;
   wire                                   evt_gap_reset;
 
@@ -232,6 +239,22 @@ module vmd_top (
   wire                                   hrec_ready;
   wire [                     BEAT_W-1:0] hrec_data;
   wire                                   hrec_err;
+  wire                                   brd_req_valid;
+  wire                                   brd_req_ready;
+  wire [                     ADDR_W-1:0] brd_req_addr;
+  wire [                JOB_BEATS_W-1:0] brd_req_beats;
+  wire                                   brd_valid;
+  wire                                   brd_ready;
+  wire [                     BEAT_W-1:0] brd_data;
+  wire                                   brd_err;
+  wire                                   bwr_req_valid;
+  wire                                   bwr_req_ready;
+  wire [                     ADDR_W-1:0] bwr_req_addr;
+  wire [                JOB_BEATS_W-1:0] bwr_req_beats;
+  wire                                   bwr_data_valid;
+  wire                                   bwr_data_ready;
+  wire [                     BEAT_W-1:0] bwr_data;
+  wire [                     STRB_W-1:0] bwr_strb;
   wire                                   drain;
   wire                                   dma_idle;
   wire                                   dma_wr_idle;
@@ -325,6 +348,24 @@ module vmd_top (
   wire                                   imp_ready;
   wire [                      CON_W-1:0] imp_con;
 
+  // List builder
+  wire                                   lb_start;
+  wire [                     ADDR_W-1:0] lb_list_addr;
+  wire [               DESC_COUNT_W-1:0] lb_capacity;
+  wire [                     ADDR_W-1:0] lb_cell_addr;
+  wire [                     ADDR_W-1:0] lb_excl_addr;
+  wire                                   lb_excl;
+  wire                                   lb_drain;
+  wire                                   lb_done;
+  wire                                   lb_err_valid;
+  wire [                    CAUSE_W-1:0] lb_err_cause;
+  wire [               DESC_COUNT_W-1:0] lb_nlists;
+  wire [              DESC_NPAIRS_W-1:0] lb_npairs;
+  wire                                   lb_idle;
+  wire [                  NUM_BANKS-1:0] bld_rd_valid;
+  wire [            NUM_BANKS*ROW_W-1:0] bld_rd_row;
+  wire [          NUM_BANKS*3*POS_W-1:0] bank_pos;
+
   // Reduction
   wire [         NUM_PIPES*ENERGY_W-1:0] part_energy;
   wire [NUM_PIPES*VIRIAL_N*ENERGY_W-1:0] part_virial;
@@ -390,6 +431,11 @@ module vmd_top (
       .cutoff2          (cutoff2),
       .floor2           (floor2),
       .class_map        (class_map),
+      .grid_size        (grid_size),
+      .grid_ctrl        (grid_ctrl),
+      .home_lo          (home_lo),
+      .home_hi          (home_hi),
+      .list_cutoff2     (list_cutoff2),
       .status_busy      (status_busy),
       .status_abort_busy(status_abort_busy),
       .status_stopped   (status_stopped),
@@ -405,6 +451,8 @@ module vmd_top (
       .runs_started     (runs_started),
       .loaded           (loaded),
       .atom_count       (atom_count),
+      .list_nlists      (list_nlists),
+      .list_npairs      (list_npairs),
       .flag_clamp_set   (|pipe_flag_clamp),
       .flag_sat_set     (|pipe_flag_sat),
       .evt_issue        (evt_issue),
@@ -441,6 +489,10 @@ module vmd_top (
       .cutoff2          (cutoff2),
       .floor2           (floor2),
       .class_map        (class_map),
+      .grid_size        (grid_size),
+      .grid_ctrl        (grid_ctrl),
+      .home_lo          (home_lo),
+      .home_hi          (home_hi),
       .status_busy      (status_busy),
       .status_abort_busy(status_abort_busy),
       .status_stopped   (status_stopped),
@@ -456,6 +508,8 @@ module vmd_top (
       .runs_started     (runs_started),
       .loaded           (loaded),
       .atom_count       (atom_count),
+      .list_nlists      (list_nlists),
+      .list_npairs      (list_npairs),
       .evt_run_active   (evt_run_active),
       .evt_gap_reset    (evt_gap_reset),
       .dfetch_req_valid (dfetch_req_valid),
@@ -521,6 +575,19 @@ module vmd_top (
       .imp_idle         (imp_idle),
       .store_first      (store_first),
       .store_trailer    (store_trailer),
+      .lb_start         (lb_start),
+      .lb_list_addr     (lb_list_addr),
+      .lb_capacity      (lb_capacity),
+      .lb_cell_addr     (lb_cell_addr),
+      .lb_excl_addr     (lb_excl_addr),
+      .lb_excl          (lb_excl),
+      .lb_drain         (lb_drain),
+      .lb_done          (lb_done),
+      .lb_err_valid     (lb_err_valid),
+      .lb_err_cause     (lb_err_cause),
+      .lb_nlists        (lb_nlists),
+      .lb_npairs        (lb_npairs),
+      .lb_idle          (lb_idle),
       .sweep_start      (sweep_start),
       .sweep_busy       (sweep_busy),
       .store_start      (store_start),
@@ -642,6 +709,22 @@ module vmd_top (
       .hrec_ready      (hrec_ready),
       .hrec_data       (hrec_data),
       .hrec_err        (hrec_err),
+      .brd_req_valid   (brd_req_valid),
+      .brd_req_ready   (brd_req_ready),
+      .brd_req_addr    (brd_req_addr),
+      .brd_req_beats   (brd_req_beats),
+      .brd_valid       (brd_valid),
+      .brd_ready       (brd_ready),
+      .brd_data        (brd_data),
+      .brd_err         (brd_err),
+      .bwr_req_valid   (bwr_req_valid),
+      .bwr_req_ready   (bwr_req_ready),
+      .bwr_req_addr    (bwr_req_addr),
+      .bwr_req_beats   (bwr_req_beats),
+      .bwr_data_valid  (bwr_data_valid),
+      .bwr_data_ready  (bwr_data_ready),
+      .bwr_data        (bwr_data),
+      .bwr_strb        (bwr_strb),
       .drain           (drain),
       .dma_idle        (dma_idle),
       .dma_wr_idle     (dma_wr_idle),
@@ -729,7 +812,10 @@ module vmd_top (
       .gather_valid (gather_valid),
       .gather_row   (gather_row),
       .gather_pipe  (gather_pipe),
-      .pipe_rec     (pipe_rec)
+      .pipe_rec     (pipe_rec),
+      .bld_rd_valid (bld_rd_valid),
+      .bld_rd_row   (bld_rd_row),
+      .bank_pos     (bank_pos)
   );
 
   // ==========================================================================
@@ -802,6 +888,62 @@ module vmd_top (
       .err_valid    (imp_err_valid),
       .err_cause    (imp_err_cause),
       .idle         (imp_idle)
+  );
+
+  // ==========================================================================
+  // List builder
+  // ==========================================================================
+  vmd_list_builder #(
+      .NUM_BANKS(NUM_BANKS),
+      .MAX_ATOMS(MAX_ATOMS)
+  ) u_list_builder (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (lb_start),
+      .start_list_addr(lb_list_addr),
+      .start_capacity (lb_capacity),
+      .start_cell_addr(lb_cell_addr),
+      .start_excl_addr(lb_excl_addr),
+      .start_excl     (lb_excl),
+      .grid_size      (grid_size),
+      .grid_ctrl      (grid_ctrl),
+      .home_lo        (home_lo),
+      .home_hi        (home_hi),
+      .list_cutoff2   (list_cutoff2),
+      .box_x          (box_x),
+      .box_y          (box_y),
+      .box_z          (box_z),
+      .box_bx         (box_bx),
+      .box_cx         (box_cx),
+      .box_cy         (box_cy),
+      .atom_count     (atom_count),
+      .drain          (lb_drain),
+      .done           (lb_done),
+      .err_valid      (lb_err_valid),
+      .err_cause      (lb_err_cause),
+      .nlists         (lb_nlists),
+      .npairs         (lb_npairs),
+      .idle           (lb_idle),
+      .brd_req_valid  (brd_req_valid),
+      .brd_req_ready  (brd_req_ready),
+      .brd_req_addr   (brd_req_addr),
+      .brd_req_beats  (brd_req_beats),
+      .brd_valid      (brd_valid),
+      .brd_ready      (brd_ready),
+      .brd_data       (brd_data),
+      .brd_err        (brd_err),
+      .bwr_req_valid  (bwr_req_valid),
+      .bwr_req_ready  (bwr_req_ready),
+      .bwr_req_addr   (bwr_req_addr),
+      .bwr_req_beats  (bwr_req_beats),
+      .bwr_data_valid (bwr_data_valid),
+      .bwr_data_ready (bwr_data_ready),
+      .bwr_data       (bwr_data),
+      .bwr_strb       (bwr_strb),
+      .wr_idle        (dma_wr_idle),
+      .bld_rd_valid   (bld_rd_valid),
+      .bld_rd_row     (bld_rd_row),
+      .bank_pos       (bank_pos)
   );
 
   // ==========================================================================

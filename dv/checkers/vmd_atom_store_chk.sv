@@ -17,7 +17,9 @@ module vmd_atom_store_chk #(
     input logic [                RECS-1:0] atom_wr_mask,
     input logic [           NUM_BANKS-1:0] gather_valid,
     input logic [     NUM_BANKS*ROW_W-1:0] gather_row,
-    input logic [NUM_BANKS*PIPE_IDX_W-1:0] gather_pipe
+    input logic [NUM_BANKS*PIPE_IDX_W-1:0] gather_pipe,
+    input logic [           NUM_BANKS-1:0] bld_rd_valid,
+    input logic [     NUM_BANKS*ROW_W-1:0] bld_rd_row
 );
 
   localparam CAPACITY = NUM_BANKS << ROW_W;
@@ -72,9 +74,21 @@ module vmd_atom_store_chk #(
     assert property ($onehot0(target));
   end
 
+  // Builder reads, alone in their cycle
+  a_build_known :
+  assert property (!$isunknown(bld_rd_valid));
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_build
+    a_build_row_known :
+    assert property (bld_rd_valid[b] |-> !$isunknown(bld_rd_row[b*ROW_W+:ROW_W]));
+  end
+  a_build_alone :
+  assert property (bld_rd_valid != '0 |-> gather_valid == '0 && !atom_wr_valid);
+
   c_load_partial :
   cover property (atom_wr_valid && atom_wr_mask != '1);
   c_all_banks :
   cover property (gather_valid == '1);
+  c_build_all_banks :
+  cover property (bld_rd_valid == '1);
 
 endmodule

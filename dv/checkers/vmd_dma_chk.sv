@@ -90,6 +90,22 @@ module vmd_dma_chk (
     input logic         hrec_ready,
     input logic [511:0] hrec_data,
     input logic         hrec_err,
+    input logic         brd_req_valid,
+    input logic         brd_req_ready,
+    input logic [ 63:0] brd_req_addr,
+    input logic [ 23:0] brd_req_beats,
+    input logic         brd_valid,
+    input logic         brd_ready,
+    input logic [511:0] brd_data,
+    input logic         brd_err,
+    input logic         bwr_req_valid,
+    input logic         bwr_req_ready,
+    input logic [ 63:0] bwr_req_addr,
+    input logic [ 23:0] bwr_req_beats,
+    input logic         bwr_data_valid,
+    input logic         bwr_data_ready,
+    input logic [511:0] bwr_data,
+    input logic [ 63:0] bwr_strb,
     input logic         drain,
     input logic         dma_idle,
     input logic         dma_wr_idle,
@@ -106,9 +122,10 @@ module vmd_dma_chk (
   localparam CLIENT_STORE = 3'd5;
   localparam WRITES_MAX = 16;
   localparam BURST_Q = 32;
-  localparam IMPORTS = 2;
+  localparam IMPORTS = 3;
   localparam IMPORT_INDEX = 0;
   localparam IMPORT_RECORDS = 1;
+  localparam IMPORT_BUILD = 2;
   localparam IMPORT_Q = 32;
 
   // ==========================================================================
@@ -137,10 +154,13 @@ module vmd_dma_chk (
   logic        tload_open;
   logic        yload_open;
   logic        store_open;
+  logic        build_open;
+  logic        build_accept;
 
-  // Import jobs accepted and not yet delivered in full: start beat within
-  // its 1 KB block and length, the beats of the head job delivered, and
-  // whether the last beat had an error with more of its burst to come
+  // Import and builder read jobs accepted and not yet delivered in full:
+  // start beat within its 1 KB block and length, the beats of the head job
+  // delivered, and whether the last beat had an error with more of its burst
+  // to come
   logic        imp_req_fire [IMPORTS];
   logic [ 3:0] imp_req_start[IMPORTS];
   logic [23:0] imp_req_beats[IMPORTS];
@@ -206,6 +226,11 @@ module vmd_dma_chk (
   assign imp_req_beats[IMPORT_RECORDS] = hrec_req_beats;
   assign imp_beat_fire[IMPORT_RECORDS] = hrec_valid && hrec_ready;
   assign imp_beat_err[IMPORT_RECORDS]  = hrec_err;
+  assign imp_req_fire[IMPORT_BUILD]    = brd_req_valid && brd_req_ready && !drain;
+  assign imp_req_start[IMPORT_BUILD]   = brd_req_addr[9:6];
+  assign imp_req_beats[IMPORT_BUILD]   = brd_req_beats;
+  assign imp_beat_fire[IMPORT_BUILD]   = brd_valid && brd_ready;
+  assign imp_beat_err[IMPORT_BUILD]    = brd_err;
 
   always_comb begin
     for (int i = 0; i < IMPORTS; i++) begin
@@ -247,6 +272,7 @@ module vmd_dma_chk (
       tload_open <= 1'b0;
       yload_open <= 1'b0;
       store_open <= 1'b0;
+      build_open <= 1'b0;
     end else begin
       if (aload_req_valid && aload_req_ready) aload_open <= 1'b1;
       else if (aload_done) aload_open <= 1'b0;
@@ -256,8 +282,14 @@ module vmd_dma_chk (
       else if (yload_done) yload_open <= 1'b0;
       if (store_req_valid && store_req_ready) store_open <= 1'b1;
       else if (store_done) store_open <= 1'b0;
+      if (build_accept) build_open <= 1'b1;
+      else if (dma_wr_idle) build_open <= 1'b0;
     end
   end
+
+  // A builder write job is open from its acceptance until the write path is
+  // idle again, which it is not from the cycle after acceptance.
+  assign build_accept = bwr_req_valid && bwr_req_ready && !drain;
 
   // ==========================================================================
   // Reset
@@ -268,7 +300,8 @@ module vmd_dma_chk (
       m_axi_wvalid || m_axi_bready || dfetch_req_ready || list_req_ready || aload_req_ready ||
       tload_req_ready || yload_req_ready || store_req_ready || sdata_ready || hidx_req_ready ||
       hrec_req_ready || desc_valid || list_valid || atom_wr_valid || table_wr_valid ||
-      type_wr_valid || hidx_valid || hrec_valid));
+      type_wr_valid || hidx_valid || hrec_valid || brd_req_ready || brd_valid || bwr_req_ready ||
+      bwr_data_ready));
 
   default clocking cb @(posedge clk);
   endclocking
@@ -370,6 +403,18 @@ module vmd_dma_chk (
   assert property (sdata_valid && !sdata_ready |=> drain || (sdata_valid && $stable(
       {sdata_data, sdata_strb}
   )));
+  a_brd_req_hold :
+  assert property (brd_req_valid && !brd_req_ready |=> drain || (brd_req_valid && $stable(
+      {brd_req_addr, brd_req_beats}
+  )));
+  a_bwr_req_hold :
+  assert property (bwr_req_valid && !bwr_req_ready |=> drain || (bwr_req_valid && $stable(
+      {bwr_req_addr, bwr_req_beats}
+  )));
+  a_bwr_data_hold :
+  assert property (bwr_data_valid && !bwr_data_ready |=> drain || (bwr_data_valid && $stable(
+      {bwr_data, bwr_strb}
+  )));
 
   // ==========================================================================
   // Import streams
@@ -394,6 +439,10 @@ module vmd_dma_chk (
   assert property (hrec_valid && !hrec_ready |=> drain || (hrec_valid && $stable(
       {hrec_data, hrec_err}
   )));
+  a_brd_hold :
+  assert property (brd_valid && !brd_ready |=> drain || (brd_valid && $stable(
+      {brd_data, brd_err}
+  )));
 
   // Beats only for accepted jobs, and once a beat is marked, so is the rest
   // of its burst.
@@ -405,6 +454,37 @@ module vmd_dma_chk (
   assert property (imp_beat_fire[IMPORT_INDEX] && imp_err_run[IMPORT_INDEX] |-> hidx_err);
   a_hrec_error_sticky :
   assert property (imp_beat_fire[IMPORT_RECORDS] && imp_err_run[IMPORT_RECORDS] |-> hrec_err);
+
+  // ==========================================================================
+  // Builder streams
+  // ==========================================================================
+
+  // Builder reads behave as the import reads, one job at a time.
+  a_brd_req_aligned :
+  assert property (brd_req_valid |-> brd_req_addr[5:0] == 6'd0);
+  a_brd_one_job :
+  assert property (imp_req_fire[IMPORT_BUILD] |=> !brd_req_ready || drain);
+  a_brd_beat_owed :
+  assert property (imp_beat_fire[IMPORT_BUILD] |-> imp_job_open[IMPORT_BUILD]);
+  a_brd_error_sticky :
+  assert property (imp_beat_fire[IMPORT_BUILD] && imp_err_run[IMPORT_BUILD] |-> brd_err);
+
+  // Builder and store writes never overlap: neither asks for a job while the
+  // other has one, and each data stream is taken only inside its own job.
+  a_bwr_req_aligned :
+  assert property (bwr_req_valid |-> bwr_req_addr[5:0] == 6'd0);
+  a_write_jobs_apart :
+  assert property (!(store_req_valid && bwr_req_valid));
+  a_store_outside_build :
+  assert property (build_open |-> !store_req_valid);
+  a_build_outside_store :
+  assert property (store_open |-> !bwr_req_valid);
+  a_bwr_data_in_job :
+  assert property (bwr_data_valid && bwr_data_ready && !drain |-> build_open);
+  a_sdata_outside_build :
+  assert property (sdata_valid && sdata_ready && !drain |-> !build_open);
+  a_store_done_not_build :
+  assert property (build_open |-> !store_done);
 
   // Load writes and completions only inside their own job
   a_atom_write_open :
@@ -430,7 +510,7 @@ module vmd_dma_chk (
   a_drain_quiet :
   assert property (drain |-> !(desc_valid || list_valid || atom_wr_valid || table_wr_valid ||
       type_wr_valid || aload_done || tload_done || yload_done || store_done || hidx_valid ||
-      hrec_valid));
+      hrec_valid || brd_valid));
 
   // ==========================================================================
   // Errors and status
@@ -447,7 +527,7 @@ module vmd_dma_chk (
       !m_axi_awvalid && !m_axi_wvalid);
   a_idle_imports_done :
   assert property (dma_idle |-> !imp_job_open[IMPORT_INDEX] && !imp_job_open[IMPORT_RECORDS] &&
-      !hidx_valid && !hrec_valid);
+      !imp_job_open[IMPORT_BUILD] && !hidx_valid && !hrec_valid && !brd_valid);
   a_wr_idle_nothing_open :
   assert property (dma_wr_idle |-> writes_open == 0 && !m_axi_awvalid && !m_axi_wvalid);
 
@@ -475,5 +555,11 @@ module vmd_dma_chk (
   cover property (imp_beat_fire[IMPORT_INDEX] && imp_beat_fire[IMPORT_RECORDS]);
   c_drain_import_open :
   cover property (drain && imp_job_open[IMPORT_RECORDS]);
+  c_brd_error_beat :
+  cover property (imp_beat_fire[IMPORT_BUILD] && brd_err);
+  c_build_write_error :
+  cover property (dma_err_valid && dma_err_write && build_open);
+  c_drain_build_write :
+  cover property (drain && build_open && m_axi_wvalid);
 
 endmodule

@@ -12,12 +12,15 @@ module vmd_dma_clients_chk (
     input logic        beat_type,
     input logic        beat_hidx,
     input logic        beat_hrec,
+    input logic        beat_brd,
     input logic        desc_buf_ready,
     input logic        list_buf_ready,
     input logic        hidx_buf_ready,
     input logic        hrec_buf_ready,
+    input logic        brd_buf_ready,
     input logic [ 1:0] hidx_buf_count,
     input logic [ 1:0] hrec_buf_count,
+    input logic [ 1:0] brd_buf_count,
     input logic        aload_accept,
     input logic        tload_accept,
     input logic        yload_accept,
@@ -85,10 +88,13 @@ module vmd_dma_clients_chk (
   assert property (beat_hidx |-> hidx_buf_ready);
   a_hrec_room :
   assert property (beat_hrec |-> hrec_buf_ready);
+  a_brd_room :
+  assert property (beat_brd |-> brd_buf_ready);
 
-  // A drain empties the import buffers at once.
+  // A drain empties the import and builder buffers at once.
   a_import_drain_clear :
-  assert property (drain |=> hidx_buf_count == 2'd0 && hrec_buf_count == 2'd0);
+  assert property (drain |=> hidx_buf_count == 2'd0 && hrec_buf_count == 2'd0 &&
+      brd_buf_count == 2'd0);
 
   // A landed beat never overwrites segments or entries not yet written.
   a_table_hold :

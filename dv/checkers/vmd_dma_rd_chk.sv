@@ -21,16 +21,18 @@ module vmd_dma_rd_chk (
     input logic [ 2:0] dl_client,
     input logic [ 7:0] dl_addr,
     input logic        dl_err,
-    input logic [ 6:0] client_take,
+    input logic [ 7:0] client_take,
     input logic        err_valid
 );
 
-  localparam CLIENTS = 7;
+  localparam CLIENTS = 8;
   localparam CLIENT_LIST = 1;
   localparam CLIENT_HIDX = 5;
   localparam CLIENT_HREC = 6;
+  localparam CLIENT_BUILD = 7;
   localparam CLIENT_SLOTS = 4;
   localparam HREC_SLOTS = 14;
+  localparam BUILD_SLOTS = 15;
   localparam NO_ERROR = 16;
 
   // ==========================================================================
@@ -62,8 +64,10 @@ module vmd_dma_rd_chk (
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign dl_slot = dl_addr[7:4];
   assign dl_beat = dl_addr[3:0];
-  assign dl_import = dl_client == CLIENT_HIDX || dl_client == CLIENT_HREC;
-  assign land_import = owner[r_id_reg] == CLIENT_HIDX || owner[r_id_reg] == CLIENT_HREC;
+  assign dl_import = dl_client == CLIENT_HIDX || dl_client == CLIENT_HREC ||
+      dl_client == CLIENT_BUILD;
+  assign land_import = owner[r_id_reg] == CLIENT_HIDX || owner[r_id_reg] == CLIENT_HREC ||
+      owner[r_id_reg] == CLIENT_BUILD;
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
@@ -143,6 +147,8 @@ module vmd_dma_rd_chk (
   assert property (held[CLIENT_HIDX] <= CLIENT_SLOTS);
   a_slots_import_records :
   assert property (held[CLIENT_HREC] <= HREC_SLOTS);
+  a_slots_builder :
+  assert property (held[CLIENT_BUILD] <= BUILD_SLOTS);
   a_land_busy :
   assert property (land_hit |-> landed[r_id_reg] <= int'(last_beat[r_id_reg]));
 
@@ -169,7 +175,7 @@ module vmd_dma_rd_chk (
   a_deliver_no_drain :
   assert property (drain |-> !dl_fire && !ar_push);
 
-  // An import read error is never reported.
+  // An import or builder read error is never reported.
   a_import_error_quiet :
   assert property (land_hit && r_err_reg && land_import |=> !err_valid);
 
@@ -185,6 +191,8 @@ module vmd_dma_rd_chk (
   cover property (held[CLIENT_HIDX] == CLIENT_SLOTS);
   c_import_records_limit :
   cover property (held[CLIENT_HREC] == HREC_SLOTS);
+  c_builder_limit :
+  cover property (held[CLIENT_BUILD] == BUILD_SLOTS);
   c_import_error_beat :
   cover property (dl_fire && dl_err);
   c_interleaved_landing :

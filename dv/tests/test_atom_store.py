@@ -13,6 +13,8 @@ REC_W = 128
 ROW_W = 9
 RECS_PER_BEAT = 4
 GATHER_LAT = 2
+POS_W = 32
+BANK_POS_W = 3 * POS_W
 
 
 def bits_field(bits, index, width):
@@ -34,6 +36,7 @@ class Bench:
         self.count = 0
         self.pending = deque([{} for _ in range(GATHER_LAT)])
         self.checked = 0
+        self.positions_checked = 0
         self.cycle = 0
 
     async def start(self):
@@ -54,6 +57,8 @@ class Bench:
         dut.gather_valid.value = 0
         dut.gather_row.value = 0
         dut.gather_pipe.value = 0
+        dut.bld_rd_valid.value = 0
+        dut.bld_rd_row.value = 0
 
     def check_records(self):
         expected = self.pending.popleft()
@@ -66,8 +71,8 @@ class Bench:
             )
             self.checked += 1
 
-    async def cycle_once(self, write=None, grants=None, rst_n=1):
-        """write is (index, mask, data); grants maps bank to (row, pipe)."""
+    async def cycle_once(self, write=None, grants=None, rst_n=1, builds=None):
+        """write is (index, mask, data); grants maps bank to (row, pipe); builds maps bank to row."""
         dut = self.dut
         self.check_records()
         self.idle_inputs()
@@ -88,6 +93,13 @@ class Bench:
             dut.gather_valid.value = valid
             dut.gather_row.value = rows
             dut.gather_pipe.value = pipes
+        if builds:
+            valid = rows = 0
+            for bank, row in builds.items():
+                valid |= 1 << bank
+                rows |= row << (bank * ROW_W)
+            dut.bld_rd_valid.value = valid
+            dut.bld_rd_row.value = rows
         dut.rst_n.value = rst_n
         await RisingEdge(dut.clk)
         if write is not None:
@@ -102,6 +114,22 @@ class Bench:
             self.pending.append(expected)
         self.cycle += 1
         await FallingEdge(dut.clk)
+        if builds:
+            self.check_positions(builds)
+
+    def check_positions(self, builds):
+        """Builder reads give x, y and z of the record on their own bank's lane."""
+        bits = str(self.dut.bank_pos.value)
+        for bank, row in builds.items():
+            atom = row * self.num_banks + bank
+            want = self.records[atom] & ((1 << BANK_POS_W) - 1)
+            got = bits_field(bits, bank, BANK_POS_W)
+            assert got == want, f"cycle {self.cycle} bank {bank}: atom {atom} position {got}, expected {want}"
+            self.positions_checked += 1
+
+    def random_builds(self, rate):
+        rows = self.count // self.num_banks
+        return {bank: self.rng.randrange(rows) for bank in range(self.num_banks) if self.rng.random() < rate}
 
     async def load(self, count, gap_rate=0.3):
         """A load of count atoms, one beat per write with random idle cycles."""
@@ -206,3 +234,20 @@ async def test_reset_mid_gather(dut):
     await bench.cycle_once(grants=bench.random_grants(1.0))
     await bench.drain()
     assert bench.checked > first
+
+
+@cocotb.test()
+async def test_builder_reads(dut):
+    """Builder reads of random rows, alone and between gathers, positions checked on every bank."""
+    bench = Bench(dut, seed=0xA73)
+    await bench.start()
+    await bench.load(bench.capacity)
+    for rate in (0.3, 1.0):
+        for _ in range(300):
+            await bench.cycle_once(builds=bench.random_builds(rate))
+    for _ in range(200):
+        await bench.cycle_once(builds=bench.random_builds(0.8))
+        await bench.cycle_once(grants=bench.random_grants(0.8))
+    await bench.drain()
+    assert bench.positions_checked > 2000, f"only {bench.positions_checked} positions checked"
+    assert bench.checked > 0

@@ -397,11 +397,17 @@ class Bench:
         dut.sdata_valid.value = 0
         dut.sdata_data.value = 0
         dut.sdata_strb.value = 0
-        for prefix in ("hidx", "hrec"):
+        for prefix in ("hidx", "hrec", "brd"):
             getattr(dut, prefix + "_req_valid").value = 0
             getattr(dut, prefix + "_req_addr").value = 0
             getattr(dut, prefix + "_req_beats").value = 0
             getattr(dut, prefix + "_ready").value = 0
+        dut.bwr_req_valid.value = 0
+        dut.bwr_req_addr.value = 0
+        dut.bwr_req_beats.value = 0
+        dut.bwr_data_valid.value = 0
+        dut.bwr_data.value = 0
+        dut.bwr_strb.value = 0
         dut.drain.value = 0
 
     async def start(self):

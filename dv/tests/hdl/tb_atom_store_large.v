@@ -12,7 +12,10 @@ module tb_atom_store_large (
     gather_valid,
     gather_row,
     gather_pipe,
-    pipe_rec
+    pipe_rec,
+    bld_rd_valid,
+    bld_rd_row,
+    bank_pos
 );
 
   `include "vmd_defs.vh"
@@ -31,6 +34,9 @@ module tb_atom_store_large (
   input wire [NUM_BANKS*ROW_W-1:0] gather_row;
   input wire [NUM_BANKS*PIPE_IDX_W-1:0] gather_pipe;
   output wire [NUM_PIPES*REC_W-1:0] pipe_rec;
+  input wire [NUM_BANKS-1:0] bld_rd_valid;
+  input wire [NUM_BANKS*ROW_W-1:0] bld_rd_row;
+  output wire [NUM_BANKS*3*POS_W-1:0] bank_pos;
 
   vmd_atom_store #(
       .NUM_PIPES(NUM_PIPES),
@@ -45,7 +51,10 @@ module tb_atom_store_large (
       .gather_valid (gather_valid),
       .gather_row   (gather_row),
       .gather_pipe  (gather_pipe),
-      .pipe_rec     (pipe_rec)
+      .pipe_rec     (pipe_rec),
+      .bld_rd_valid (bld_rd_valid),
+      .bld_rd_row   (bld_rd_row),
+      .bank_pos     (bank_pos)
   );
 
 endmodule

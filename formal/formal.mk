@@ -22,7 +22,9 @@ FORMAL_RUNS := \
   vmd_desc_engine-seq \
   vmd_scatter-queue_b2 \
   vmd_scatter-queue_b4 \
-  vmd_scatter-cover_b2
+  vmd_scatter-cover_b2 \
+  vmd_list_builder_pack-capacity_b4 \
+  vmd_list_builder_pack-entries_b4
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 

@@ -14,6 +14,8 @@ module vmd_list_builder_pack_chk #(
     row_valid,
     row_ready,
     in_valid,
+    in_pass,
+    in_tag,
     credit_return,
     bwr_req_valid,
     bwr_req_ready,
@@ -57,6 +59,8 @@ module vmd_list_builder_pack_chk #(
   input logic row_valid;
   input logic row_ready;
   input logic in_valid;
+  input logic [NUM_BANKS-1:0] in_pass;
+  input logic [LB_TAG_W-1:0] in_tag;
   input logic credit_return;
   input logic bwr_req_valid;
   input logic bwr_req_ready;
@@ -102,6 +106,9 @@ module vmd_list_builder_pack_chk #(
   longint beats_sent;
   longint list_base;
   longint list_end;
+  longint list_beats;
+  longint words_sent;
+  longint lanes_passed;
   logic partial_sent;
   logic active;
   logic counts_held;
@@ -128,6 +135,9 @@ module vmd_list_builder_pack_chk #(
       beats_sent     <= 0;
       list_base      <= 0;
       list_end       <= 0;
+      list_beats     <= 0;
+      words_sent     <= 0;
+      lanes_passed   <= 0;
       partial_sent   <= 1'b0;
       active         <= 1'b0;
       counts_held    <= 1'b0;
@@ -138,13 +148,18 @@ module vmd_list_builder_pack_chk #(
       if (start) begin
         list_base      <= longint'(start_list_addr);
         list_end       <= longint'(start_list_addr) + 2 * longint'(start_capacity);
+        list_beats     <= (2 * longint'(start_capacity) + BEAT_W / 8 - 1) >> BEAT_BYTES_LOG2;
         beats_accepted <= 0;
         beats_sent     <= 0;
+        words_sent     <= 0;
+        lanes_passed   <= 0;
         partial_sent   <= 1'b0;
         active         <= 1'b1;
       end else begin
         if (job_accept) beats_accepted <= beats_accepted + longint'(bwr_req_beats);
         if (beat_take && !drain) beats_sent <= beats_sent + 1;
+        if (beat_take && !drain) words_sent <= words_sent + strb_bytes / 2;
+        if (in_push && !in_tag[LB_TAG_END_BIT]) lanes_passed <= lanes_passed + $countones(in_pass);
         if (beat_take && strb_partial) partial_sent <= 1'b1;
       end
       if (done || err_valid || drain) active <= 1'b0;
@@ -224,6 +239,11 @@ module vmd_list_builder_pack_chk #(
   assert property (bwr_req_valid && !drain |->
       longint'(bwr_req_addr) == list_base + BEAT_W / 8 * beats_accepted);
 
+  // No job passes the beat that holds the last word of the capacity
+  a_req_capacity :
+  assert property (bwr_req_valid && !drain |->
+      beats_accepted + longint'(bwr_req_beats) <= list_beats);
+
   a_data_hold :
   assert property (bwr_data_valid && !bwr_data_ready |=> bwr_data_valid);
   a_data_stable :
@@ -262,6 +282,13 @@ module vmd_list_builder_pack_chk #(
   assert property (err_valid |-> err_cause != CAUSE_NONE);
   a_counts_rise :
   assert property (counts_held |-> nlists >= nlists_last && npairs >= npairs_last);
+
+  // Every word of the written lists goes out once, and a completed build
+  // lists every passed candidate
+  a_words_written :
+  assert property (done || err_valid |-> words_sent == 2 * longint'(nlists) + longint'(npairs));
+  a_pairs_passed :
+  assert property (done |-> longint'(npairs) == lanes_passed);
   a_counts_order :
   assert property (npairs >= nlists && longint'(npairs) <= LB_LIST_MAX * longint'(nlists));
 

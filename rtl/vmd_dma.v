@@ -351,6 +351,9 @@ module vmd_dma (
   wire                           wr_data_ready;
   wire [             BEAT_W-1:0] wr_data;
   wire [             STRB_W-1:0] wr_strb;
+  wire                           store_take;
+  wire                           build_take;
+  wire                           build_pick;
   reg                            build_owner_reg;
 
   reg                            err_valid_reg;
@@ -494,17 +497,26 @@ module vmd_dma (
   // Store and builder jobs never overlap, so the job is taken from whichever
   // asks, and its data from the owner of the job accepted last. During a
   // drain both data streams are taken and dropped.
-  assign wr_req_valid    = store_req_valid || bwr_req_valid;
-  assign wr_req_addr     = bwr_req_valid ? bwr_req_addr : store_req_addr;
-  assign wr_req_beats    = bwr_req_valid ? bwr_req_beats : store_req_beats;
-  assign store_req_ready = wr_req_ready;
-  assign bwr_req_ready   = wr_req_ready;
+  //
+  // A builder job may follow another builder job before its responses are
+  // back, and is combined with it, since the list is written back to back.
+  // The owner changes only on an idle write path, because the data of the
+  // bursts still queued belongs to the old owner. A store job keeps waiting
+  // for an idle write path, as its done pulse closes the whole job.
+  assign store_take      = drain || wr_idle;
+  assign build_take      = drain || wr_idle || build_owner_reg;
+  assign build_pick      = bwr_req_valid && build_take;
+  assign wr_req_valid    = build_pick || (store_req_valid && store_take);
+  assign wr_req_addr     = build_pick ? bwr_req_addr : store_req_addr;
+  assign wr_req_beats    = build_pick ? bwr_req_beats : store_req_beats;
+  assign store_req_ready = wr_req_ready && store_take;
+  assign bwr_req_ready   = wr_req_ready && build_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       build_owner_reg <= 1'b0;
     end else if (wr_req_valid && wr_req_ready && !drain) begin
-      build_owner_reg <= bwr_req_valid;
+      build_owner_reg <= build_pick;
     end
   end
 
@@ -519,6 +531,7 @@ module vmd_dma (
       .clk            (clk),
       .rst_n          (rst_n),
       .drain          (drain),
+      .combine_en     (build_owner_reg),
       .store_req_valid(wr_req_valid),
       .store_req_ready(wr_req_ready),
       .store_req_addr (wr_req_addr),

@@ -1,11 +1,12 @@
 // ============================================================================
-// vmd_dma_wr.v : store bursts, write data and responses
+// vmd_dma_wr.v : write bursts, write data and responses
 // ============================================================================
 
 module vmd_dma_wr (
     clk,
     rst_n,
     drain,
+    combine_en,
     store_req_valid,
     store_req_ready,
     store_req_addr,
@@ -44,6 +45,8 @@ module vmd_dma_wr (
   localparam BLOCK_LSB = 10;
   localparam BLOCK_LO_W = 32 - BLOCK_LSB;
   localparam BLOCK_HI_W = ADDR_W - 32;
+  localparam COMBINE_BEATS = 4;
+  localparam COMBINE_BURSTS = 4;
 
   // ==========================================================================
   // Ports
@@ -52,6 +55,7 @@ module vmd_dma_wr (
   input wire clk;
   input wire rst_n;
   input wire drain;
+  input wire combine_en;
 
   // Store job and data
   input wire store_req_valid;
@@ -125,6 +129,9 @@ module vmd_dma_wr (
   wire                   burst_short;
   wire [ BEAT_CNT_W-1:0] burst_len;
   wire [JOB_BEATS_W-1:0] left_after;
+  wire                   job_open;
+  wire                   job_combine;
+  wire                   tail_hold;
   wire                   job_accept;
   wire                   aw_push;
   wire                   aw_push_ready;
@@ -165,13 +172,26 @@ module vmd_dma_wr (
   assign b_fire = m_axi_bvalid && m_axi_bready;
   assign b_count = b_fire && (bursts_reg != 0);
 
+  // The next job is taken once every burst of the current one has been
+  // addressed, so jobs in a row overlap the responses of those before them.
+  // Only the last job accepted reports done.
   assign wr_idle = !job_active_reg && (bursts_reg == 0);
-  assign store_req_ready = rst_n && (drain || wr_idle);
+  assign job_open = job_active_reg && (job_left_reg != 0);
+  assign store_req_ready = rst_n && (drain || !job_open || (combine_en && !aw_push));
   assign job_accept = store_req_valid && store_req_ready && !drain;
+  assign job_combine = job_accept && job_open;
+
+  // With combining, jobs arrive back to back in address order and extend the
+  // open job. A short tail then waits for more beats while enough bursts are
+  // outstanding, because a client handing over one beat at a time would
+  // otherwise hold every burst slot for a full write latency with one beat.
+  assign tail_hold = combine_en && burst_short &&
+      (job_left_reg[BEAT_CNT_W-1:0] < COMBINE_BEATS[BEAT_CNT_W-1:0]) &&
+      (bursts_reg >= COMBINE_BURSTS[BURST_CNT_W-1:0]);
 
   // Every burst counts from its address until its response, at most 16.
   assign aw_push = job_active_reg && (job_left_reg != 0) && aw_push_ready &&
-      (bursts_reg != BURSTS_MAX[BURST_CNT_W-1:0]) && !drain;
+      (bursts_reg != BURSTS_MAX[BURST_CNT_W-1:0]) && !tail_hold && !drain;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -183,7 +203,9 @@ module vmd_dma_wr (
       store_done_reg <= 1'b0;
     end else begin
       store_done_reg <= 1'b0;
-      if (job_accept) begin
+      if (job_combine) begin
+        job_left_reg <= job_left_reg + store_req_beats;
+      end else if (job_accept) begin
         job_active_reg <= 1'b1;
         job_left_reg   <= store_req_beats;
         job_hi_reg     <= store_req_addr[ADDR_W-1:32];

@@ -954,6 +954,37 @@ async def test_store_throughput(dut):
 
 
 @cocotb.test()
+async def test_store_write_latency(dut):
+    """Store data rate with 100 and 200 cycles of write response latency."""
+    bench = Bench(dut, 18)
+    await bench.start()
+    bench.sdata_probability = 1.0
+    for latency in (100, 200):
+        bench.axi.b_latency = (latency, latency)
+        start = len(bench.w_cycles)
+        submit_with_data(bench, bench.make_store_job(beats=2048))
+        await bench.run_until_done(20000)
+        cycles = bench.w_cycles[start:]
+        rate = (len(cycles) - 1) / (cycles[-1] - cycles[0])
+        dut._log.info("store, write latency %d: %.3f beats/cycle", latency, rate)
+        assert rate >= 0.95, f"store data at {rate:.3f} beats per cycle with write latency {latency}"
+
+
+@cocotb.test()
+async def test_store_random_latency(dut):
+    """Stores among reads under random write response latency, memory compared after each setting."""
+    bench = Bench(dut, 19)
+    await bench.start()
+    for latency, backpressure in (((1, 300), 0.0), ((100, 200), 0.2), ((1, 10), 0.4)):
+        bench.axi.b_latency = latency
+        bench.axi.set_backpressure(backpressure)
+        for _ in range(6):
+            submit_with_data(bench, bench.make_store_job())
+        await random_traffic(bench, 10, 60000)
+    assert bench.delivered[STORE], "no store beat checked"
+
+
+@cocotb.test()
 async def test_errors(dut):
     """SLVERR and DECERR on every client map to client and list tag, then drain and recover."""
     bench = Bench(dut, 15)

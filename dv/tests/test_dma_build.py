@@ -10,6 +10,7 @@ from cocotb.triggers import RisingEdge
 import test_dma_import
 from test_dma import (
     BEAT_BYTES,
+    BLOCK_BYTES,
     DESC,
     LIST,
     RESP_DECERR,
@@ -17,7 +18,6 @@ from test_dma import (
     STORE,
     STRB_ALL,
     Bench,
-    split_bursts,
     submit_with_data,
 )
 from test_dma_import import AreaLatencyMemory, ImportBench, ImportClient
@@ -78,14 +78,20 @@ def word_strobes(words):
 # Builder write client, added to either DMA testbench
 # =============================================================================
 class BuildWrites:
-    """Write jobs of the store and the builder in one queue, one job at a time."""
+    """Write jobs of the store and the builder in one queue.
+
+    A builder job that continues the list where the job before it ended is
+    offered while earlier builder jobs are still open, as the packer does
+    within one build. Any other job is offered on an idle write path.
+    """
 
     def clear_state(self):
         super().clear_state()
         self.write_queue = deque()
         self.build_current = None
-        self.build_open = None
+        self.build_open = []
         self.build_open_cycle = 0
+        self.build_aw_mark = 0
         self.build_beats = deque()
         self.build_data = None
         self.build_wait = 0
@@ -99,8 +105,12 @@ class BuildWrites:
         rng = self.rng
         beats = beats or (rng.randint(1, 16) if rng.random() < 0.7 else rng.randint(17, 120))
         last_words = last_words or rng.choice((1, 2, 17, 31, 32))
-        addr = self.build_next + BEAT_BYTES * rng.randrange(0, 32)
-        self.build_next = addr + (beats + 16) * BEAT_BYTES
+        if rng.random() < 0.3 or not self.build_chain:
+            addr = self.build_next + BEAT_BYTES * rng.randrange(0, 32)
+        else:
+            addr = self.build_chain
+        self.build_chain = addr + beats * BEAT_BYTES
+        self.build_next = max(self.build_next, self.build_chain + 16 * BEAT_BYTES)
         data = []
         for beat in range(beats):
             strb = STRB_ALL if beat < beats - 1 else word_strobes(last_words)
@@ -118,9 +128,10 @@ class BuildWrites:
 
     def accept_build(self, job):
         self.builds_accepted.append(job)
-        self.build_open = job
+        if not self.build_open:
+            self.build_aw_mark = len(self.aw_log)
+        self.build_open.append(job)
         self.build_open_cycle = self.cycle
-        self.aw_mark = len(self.aw_log)
         for beat, (data, strb) in enumerate(job.data):
             addr = job.addr + beat * BEAT_BYTES
             self.store_expect[addr] = (data, strb, job)
@@ -128,34 +139,53 @@ class BuildWrites:
                 self.image.write_beat(addr, data, strb)
         self.build_beats.extend(job.data)
 
-    def finish_build(self):
-        job = self.build_open
-        self.build_open = None
-        if job.abandoned:
-            return
-        bursts = self.aw_log[self.aw_mark :]
-        assert bursts == split_bursts(job.addr, job.beats), f"builder write at {job.addr:#x} split as {bursts}"
-        left = [k for k in range(job.beats) if job.addr + k * BEAT_BYTES in self.store_expect]
-        assert not left, f"builder write path idle with {len(left)} beats unwritten"
-        job.done = True
+    def finish_builds(self):
+        """Every open builder job ends when the write path is idle again.
 
-    def write_path_free(self):
+        Jobs that follow each other may be combined, so a burst ends on a 1 KB
+        boundary or at the end of some job, and the bursts cover the jobs in
+        order with nothing left out.
+        """
+        jobs = self.build_open
+        self.build_open = []
+        if any(job.abandoned for job in jobs):
+            return
+        bursts = self.aw_log[self.build_aw_mark :]
+        ends = {job.addr + job.beats * BEAT_BYTES for job in jobs}
+        addr = jobs[0].addr
+        for burst_addr, beats in bursts:
+            assert burst_addr == addr, f"builder burst at {burst_addr:#x}, expected {addr:#x}"
+            addr += beats * BEAT_BYTES
+            assert addr % BLOCK_BYTES == 0 or addr in ends, f"builder burst at {burst_addr:#x} ends inside a job"
+        assert addr == jobs[-1].addr + jobs[-1].beats * BEAT_BYTES, f"builder bursts end at {addr:#x}"
+        for job in jobs:
+            left = [k for k in range(job.beats) if job.addr + k * BEAT_BYTES in self.store_expect]
+            assert not left, f"builder write path idle with {len(left)} beats of {job.addr:#x} unwritten"
+            job.done = True
+
+    def write_path_free(self, job):
         store_busy = self.pending[STORE] or self.current[STORE] is not None or self.store_jobs
-        return not store_busy and self.build_current is None and self.build_open is None
+        if store_busy or self.build_current is not None:
+            return False
+        if not self.build_open:
+            return True
+        last = self.build_open[-1]
+        return isinstance(job, BuildWrite) and job.addr == last.addr + last.beats * BEAT_BYTES
 
     def abandon_all(self):
         super().abandon_all()
         for job in self.write_queue:
             job.abandoned = True
         self.write_queue.clear()
-        for job in (self.build_current, self.build_open):
-            if job is not None:
-                job.abandoned = True
+        if self.build_current is not None:
+            self.build_current.abandoned = True
+        for job in self.build_open:
+            job.abandoned = True
         self.build_current = None
         self.build_beats.clear()
 
     def busy(self):
-        building = self.build_current is not None or self.build_open is not None or self.build_beats
+        building = self.build_current is not None or self.build_open or self.build_beats
         return super().busy() or bool(self.write_queue) or bool(building)
 
     # -------------------------------------------------------------------------
@@ -163,12 +193,12 @@ class BuildWrites:
     # -------------------------------------------------------------------------
     def sample(self, drain_now):
         dut = self.dut
-        if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value) and self.build_open is not None:
+        if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value) and self.build_open:
             self.build_beats_written += 1
         super().sample(drain_now)
 
         if int(dut.store_done.value):
-            assert self.build_open is None, "store done during a builder write job"
+            assert not self.build_open, "store done during a builder write job"
 
         # Data, taken or dropped by a drain
         if self.build_data is not None and int(dut.bwr_data_ready.value):
@@ -183,19 +213,20 @@ class BuildWrites:
                 job.abandoned = True
             else:
                 self.accept_build(job)
-        elif self.build_open is not None and self.cycle > self.build_open_cycle and self.wr_idle:
-            assert not self.build_beats or self.build_open.abandoned, "write path idle with builder data left"
-            self.finish_build()
+        elif self.build_open and self.cycle > self.build_open_cycle and self.wr_idle:
+            abandoned = any(job.abandoned for job in self.build_open)
+            assert not self.build_beats or abandoned, "write path idle with builder data left"
+            self.finish_builds()
 
     def drive(self, drain_now):
         super().drive(drain_now)
         dut = self.dut
         rng = self.rng
 
-        # Next write job once the previous one is finished
+        # Next write job once the write path can take it
         if self.build_wait:
             self.build_wait -= 1
-        elif self.write_queue and not drain_now and self.write_path_free():
+        elif self.write_queue and not drain_now and self.write_path_free(self.write_queue[0]):
             job = self.write_queue.popleft()
             if isinstance(job, BuildWrite):
                 self.build_current = job
@@ -235,6 +266,7 @@ class BuildWrites:
 class WriteBench(BuildWrites, Bench):
     def __init__(self, dut, seed):
         self.build_next = BUILD_WRITE_HI << 32
+        self.build_chain = None
         self.bwr_probability = 0.8
         super().__init__(dut, seed)
         self.axi.__class__ = CleanStartMemory
@@ -244,6 +276,7 @@ class WriteBench(BuildWrites, Bench):
 class BuildBench(BuildWrites, ImportBench):
     def __init__(self, dut, seed):
         self.build_next = BUILD_WRITE_HI << 32
+        self.build_chain = None
         self.bwr_probability = 0.8
         super().__init__(dut, seed)
         self.axi.__class__ = CleanStartMemory
@@ -386,6 +419,127 @@ async def test_build_write_rate(dut):
     bench.check_builds()
 
 
+def queue_job_stream(bench, base, jobs, beats):
+    """Back-to-back builder jobs over one contiguous list, as the packer hands them over."""
+    addr = base
+    for _ in range(jobs):
+        data = [(bench.rng.getrandbits(8 * BEAT_BYTES), STRB_ALL) for _ in range(beats)]
+        bench.queue_write(BuildWrite(addr, data))
+        addr += beats * BEAT_BYTES
+
+
+@cocotb.test()
+async def test_build_write_latency_rate(dut):
+    """Back-to-back 16-beat builder jobs keep one beat every two cycles at 100 and 200 cycles of write latency."""
+    bench = await started(WriteBench, dut, 40)
+    bench.bwr_probability = 1.0
+    bench.request_gap = 0
+    base = BUILD_WRITE_HI << 32
+    for latency in (100, 200):
+        # A base 5 beats into a 1 KB block splits every job in two bursts.
+        for offset in (0, 5):
+            bench.axi.b_latency = (latency, latency)
+            start = len(bench.w_cycles)
+            queue_job_stream(bench, base + offset * BEAT_BYTES, 64, 16)
+            base += 1 << 24
+            await bench.run_until_done(40000)
+            cycles = bench.w_cycles[start:]
+            assert len(cycles) == 64 * 16, f"{len(cycles)} beats written for {64 * 16}"
+            rate = (len(cycles) - 1) / (cycles[-1] - cycles[0])
+            dut._log.info(
+                "builder jobs of 16 beats, write latency %d, offset %d: %.3f beats/cycle", latency, offset, rate
+            )
+            assert rate >= 0.5, f"builder jobs written at {rate:.3f} beats per cycle with write latency {latency}"
+    assert bench.check_builds() == 4 * 64 * 16, "builder beats missing from the memory check"
+
+
+# =============================================================================
+# Packer model: list words at a fixed rate into a 16-beat buffer
+# =============================================================================
+PACK_BUFFER_BEATS = 16
+BEAT_WORDS = BEAT_BYTES // WORD_BYTES
+
+
+async def packer_stream(bench, base, beats, words_per_cycle):
+    """Offers every beat written and not yet offered as one job, and returns the cycles the list words waited."""
+    rng = bench.rng
+    addr = base
+    words = 0
+    made = 0
+    unassigned = []
+    stalls = 0
+    while made < beats or unassigned or bench.busy():
+        await RisingEdge(bench.dut.clk)
+
+        # Beats of jobs not yet written all stay in the buffer.
+        held = len(unassigned) + len(bench.build_beats) + int(bench.build_data is not None)
+        held += sum(job.beats for job in bench.write_queue)
+        if bench.build_current is not None:
+            held += bench.build_current.beats
+        if made < beats:
+            if held >= PACK_BUFFER_BEATS:
+                stalls += 1
+            else:
+                words += words_per_cycle
+                if words >= BEAT_WORDS:
+                    words -= BEAT_WORDS
+                    unassigned.append((rng.getrandbits(8 * BEAT_BYTES), STRB_ALL))
+                    made += 1
+
+        if unassigned and not bench.write_queue and bench.build_current is None:
+            bench.queue_write(BuildWrite(addr, unassigned))
+            addr += len(unassigned) * BEAT_BYTES
+            unassigned = []
+    return stalls
+
+
+@cocotb.test()
+async def test_build_write_packer_rate(dut):
+    """Packer jobs at five list words a cycle never fill its buffer at 100 or 200 cycles of write latency."""
+    bench = await started(WriteBench, dut, 42)
+    bench.bwr_probability = 1.0
+    bench.request_gap = 0
+    base = (BUILD_WRITE_HI << 32) + (1 << 28)
+    beats = 600
+    for latency in (100, 200):
+        for offset in (0, 5):
+            bench.axi.b_latency = (latency, latency)
+            start = bench.cycle
+            stalls = await packer_stream(bench, base + offset * BEAT_BYTES, beats, 5)
+            await bench.run_until_done(20000)
+            base += 1 << 24
+            jobs = len(bench.builds_accepted)
+            dut._log.info(
+                "packer at 5 words/cycle, write latency %d, offset %d: %d beats in %d cycles, "
+                "%d stall cycles, %d jobs so far",
+                latency, offset, beats, bench.cycle - start, stalls, jobs,
+            )
+            assert stalls == 0, f"list words held back for {stalls} cycles with write latency {latency}"
+    assert bench.check_builds() == 4 * beats, "builder beats missing from the memory check"
+
+
+@cocotb.test()
+async def test_build_write_random_latency(dut):
+    """Builder jobs overlapping their responses under random write latency, stores between, memory compared."""
+    bench = await started(BuildBench, dut, 41)
+    rng = bench.rng
+    bench.request_gap = 2
+    for latency, backpressure in (((1, 300), 0.0), ((50, 250), 0.3), ((1, 20), 0.5), ((150, 400), 0.1)):
+        bench.axi.b_latency = latency
+        bench.axi.set_backpressure(backpressure)
+        bench.bwr_probability = rng.choice((0.3, 0.8, 1.0))
+        queue_job_stream(bench, bench.build_next, rng.randint(10, 40), rng.randint(1, 16))
+        bench.build_next += 1 << 20
+        bench.build_chain = None
+        queue_mixed_writes(bench, 12)
+        submit_random(bench, 4)
+        await bench.run_until_done(100000)
+    checked = bench.check_builds()
+    assert checked, "no builder beat checked"
+    assert bench.delivered[STORE], "no store beat checked between the builder jobs"
+    dut._log.info("builder writes under random latency: %d beats checked in memory", checked)
+
+
 @cocotb.test()
 async def test_build_write_error(dut):
     """A write error in a builder job is reported as a write error, then drain and recover."""
@@ -443,7 +597,7 @@ async def test_build_reset(dut):
         await bench.cycles(rng.randint(50, 1500))
         job = bench.make_build_write()
         await bench.reset(rng.randint(1, 8), [job])
-        assert bench.build_current is job or bench.build_open is job, "builder job not offered after reset"
+        assert bench.build_current is job or job in bench.build_open, "builder job not offered after reset"
         queue_mixed_writes(bench, 3)
         await bench.run_until_done(40000)
         assert job.done, "builder job offered after reset never finished"

@@ -36,3 +36,9 @@ checkers/vmd_jfifo_chk.sv
 checkers/vmd_desc_engine_runset_chk.sv
 checkers/vmd_accum_bank_formal_chk.sv
 checkers/vmd_halo_import_chk.sv
+checkers/vmd_list_builder_chk.sv
+checkers/vmd_list_builder_filter_chk.sv
+checkers/vmd_list_builder_lane_chk.sv
+checkers/vmd_list_builder_pack_chk.sv
+checkers/vmd_list_builder_walk_chk.sv
+checkers/vmd_list_builder_chunks_chk.sv

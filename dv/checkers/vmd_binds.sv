@@ -105,7 +105,12 @@ bind vmd_regs vmd_regs_chk u_vmd_regs_chk (
     .cnt_bank         (cnt_bank_reg),
     .cnt_empty        (cnt_empty_reg),
     .cnt_credit       (cnt_credit_reg),
-    .gap_max          (gap_max_reg)
+    .gap_max          (gap_max_reg),
+    .grid_size        (grid_size),
+    .grid_ctrl        (grid_ctrl),
+    .home_lo          (home_lo),
+    .home_hi          (home_hi),
+    .list_cutoff2     (list_cutoff2)
 );
 
 // Atom store
@@ -124,7 +129,9 @@ bind vmd_atom_store vmd_atom_store_chk #(
     .atom_wr_mask (atom_wr_mask),
     .gather_valid (gather_valid),
     .gather_row   (gather_row),
-    .gather_pipe  (gather_pipe)
+    .gather_pipe  (gather_pipe),
+    .bld_rd_valid (bld_rd_valid),
+    .bld_rd_row   (bld_rd_row)
 );
 
 // Force pipeline
@@ -405,7 +412,20 @@ bind vmd_desc_engine vmd_desc_engine_chk u_vmd_desc_engine_chk (
     .issued           (issued),
     .run_seq0         (run_seq0),
     .run_seq1         (run_seq1),
-    .mark_offset      (mark_offset)
+    .mark_offset      (mark_offset),
+    .run_start        (run_start),
+    .loaded           (loaded),
+    .list_nlists      (list_nlists),
+    .list_npairs      (list_npairs),
+    .lb_start         (lb_start),
+    .lb_list_addr     (lb_list_addr),
+    .lb_cell_addr     (lb_cell_addr),
+    .lb_excl_addr     (lb_excl_addr),
+    .lb_excl          (lb_excl),
+    .lb_drain         (lb_drain),
+    .lb_done          (lb_done),
+    .lb_err_valid     (lb_err_valid),
+    .lb_idle          (lb_idle)
 );
 
 bind vmd_desc_engine_fetch vmd_desc_engine_fetch_chk u_vmd_desc_engine_fetch_chk (
@@ -625,4 +645,163 @@ bind vmd_halo_import vmd_halo_import_chk u_vmd_halo_import_chk (
     .stage_in_ready(stage_in_ready),
     .word_valid    (word_valid_reg),
     .rec_head_valid(rec_head_valid)
+);
+
+// List builder filter. The lanes have no reset, so their checker counts from
+// the reset of the filter around them.
+bind vmd_list_builder_filter vmd_list_builder_filter_chk #(
+    .NUM_BANKS(NUM_BANKS),
+    .SETUP_LAT(SETUP_LAT)
+) u_vmd_list_builder_filter_chk (
+    .*
+);
+bind vmd_list_builder_lane vmd_list_builder_lane_chk u_vmd_list_builder_lane_chk (
+    .*,
+    .rst_n(vmd_list_builder_filter.rst_n)
+);
+
+// List builder packer
+bind vmd_list_builder_pack vmd_list_builder_pack_chk #(
+    .NUM_BANKS(NUM_BANKS)
+) u_vmd_list_builder_pack_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start          (start),
+    .start_list_addr(start_list_addr),
+    .start_capacity (start_capacity),
+    .drain          (drain),
+    .row_valid      (row_valid),
+    .row_ready      (row_ready),
+    .in_valid       (in_valid),
+    .in_pass        (in_pass),
+    .in_tag         (in_tag),
+    .credit_return  (credit_return),
+    .bwr_req_valid  (bwr_req_valid),
+    .bwr_req_ready  (bwr_req_ready),
+    .bwr_req_addr   (bwr_req_addr),
+    .bwr_req_beats  (bwr_req_beats),
+    .bwr_data_valid (bwr_data_valid),
+    .bwr_data_ready (bwr_data_ready),
+    .bwr_data       (bwr_data),
+    .bwr_strb       (bwr_strb),
+    .wr_idle        (wr_idle),
+    .done           (done),
+    .err_valid      (err_valid),
+    .err_cause      (err_cause),
+    .nlists         (nlists),
+    .npairs         (npairs),
+    .pack_idle      (pack_idle),
+    .in_push        (in_push),
+    .in_q_ready     (in_q_ready),
+    .in_q_count     (in_q_count),
+    .in_q_valid     (in_q_valid),
+    .need_row       (need_row),
+    .row_q_valid    (row_q_valid),
+    .fill_count     (fill_count_reg),
+    .closed         (closed_reg),
+    .fill_buf       (fill_buf_reg),
+    .s4_lists       (s4_lists),
+    .s4_has_entries (has_entries),
+    .s4_spill       (spill)
+);
+
+// List builder, bound at the top level, which holds the run, load and
+// import state that its atom store reads must not meet
+bind vmd_top vmd_list_builder_chk #(
+    .NUM_BANKS(NUM_BANKS)
+) u_vmd_list_builder_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .drain          (drain),
+    .lb_start       (lb_start),
+    .lb_list_addr   (lb_list_addr),
+    .lb_capacity    (lb_capacity),
+    .lb_drain       (lb_drain),
+    .lb_done        (lb_done),
+    .lb_err_valid   (lb_err_valid),
+    .lb_nlists      (lb_nlists),
+    .lb_npairs      (lb_npairs),
+    .bwr_req_valid  (bwr_req_valid),
+    .bwr_req_ready  (bwr_req_ready),
+    .bwr_req_addr   (bwr_req_addr),
+    .bwr_req_beats  (bwr_req_beats),
+    .bwr_data_valid (bwr_data_valid),
+    .bwr_data_ready (bwr_data_ready),
+    .bwr_data       (bwr_data),
+    .bwr_strb       (bwr_strb),
+    .filt_valid     (u_list_builder.filt_valid),
+    .filt_pass      (u_list_builder.filt_pass),
+    .bld_rd_valid   (bld_rd_valid),
+    .stream_idle    (stream_idle),
+    .sched_idle     (sched_idle),
+    .imp_idle       (imp_idle),
+    .aload_req_valid(aload_req_valid),
+    .aload_req_ready(aload_req_ready),
+    .aload_done     (aload_done),
+    .tload_req_valid(tload_req_valid),
+    .tload_req_ready(tload_req_ready),
+    .tload_done     (tload_done),
+    .yload_req_valid(yload_req_valid),
+    .yload_req_ready(yload_req_ready),
+    .yload_done     (yload_done)
+);
+
+// List builder walker
+bind vmd_list_builder_walk vmd_list_builder_walk_chk #(
+    .NUM_BANKS(NUM_BANKS)
+) u_vmd_list_builder_walk_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .drain         (drain),
+    .start         (start),
+    .brd_req_valid (brd_req_valid),
+    .brd_req_ready (brd_req_ready),
+    .brd_req_addr  (brd_req_addr),
+    .brd_req_beats (brd_req_beats),
+    .brd_valid     (brd_valid),
+    .brd_ready     (brd_ready),
+    .brd_data      (brd_data),
+    .brd_err       (brd_err),
+    .row_valid     (row_valid),
+    .row_ready     (row_ready),
+    .row_data      (row_data),
+    .row_err       (row_err),
+    .bld_rd_valid  (bld_rd_valid),
+    .ck_valid      (ck_valid),
+    .ck_tag        (ck_tag),
+    .walk_err_valid(walk_err_valid),
+    .walk_err_cause(walk_err_cause),
+    .walk_idle     (walk_idle),
+    .pending_beats (pending_beats_reg),
+    .table_ok      (table_ok),
+    .sinking       (state_reg == ST_SINK)
+);
+
+bind vmd_list_builder_chunks vmd_list_builder_chunks_chk #(
+    .NUM_BANKS(NUM_BANKS)
+) u_vmd_list_builder_chunks_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .drain        (drain),
+    .begin_job    (begin_job),
+    .bld_rd_valid (bld_rd_valid),
+    .ck_valid     (ck_valid),
+    .ck_lane_valid(ck_lane_valid),
+    .ck_ipos_load (ck_ipos_load),
+    .ck_ipos_bank (ck_ipos_bank),
+    .ck_i_first   (ck_i_first),
+    .ck_tag       (ck_tag),
+    .credit_return(credit_return),
+    .credit_count (credit_reg),
+    .issue_stage  (iss_valid_reg),
+    .row_take     (row_take),
+    .row_credit   (row_credit_reg),
+    .item_push    (item_push),
+    .item_ready   (item_ready),
+    .ride         (ride),
+    .issue_ipos   (issue_ipos),
+    .row_wait     (row_wait),
+    .b_take       (b_take),
+    .range_ready  (range_ready),
+    .range_release(range_release)
 );

@@ -342,6 +342,7 @@ module vmd_desc_engine (
   wire not_loaded_run;
   wire [NTYPES_W-1:0] ntypes;
   wire list_built;
+  wire build_write_err = dma_err_valid && dma_err_write;
   wire [ADDR_W-1:0] built_addr;
   wire [JOB_BEATS_W-1:0] built_beats;
 
@@ -604,6 +605,7 @@ module vmd_desc_engine (
       .lb_excl_addr    (lb_excl_addr),
       .lb_excl         (lb_excl),
       .lb_done         (lb_done),
+      .write_err       (build_write_err),
       .lb_nlists       (lb_nlists),
       .lb_npairs       (lb_npairs),
       .scatter_idle    (scatter_idle),

@@ -60,6 +60,7 @@ module vmd_desc_engine_jobs (
     lb_excl_addr,
     lb_excl,
     lb_done,
+    write_err,
     lb_nlists,
     lb_npairs,
     scatter_idle,
@@ -176,6 +177,7 @@ module vmd_desc_engine_jobs (
   output wire [ADDR_W-1:0] lb_excl_addr;
   output wire lb_excl;
   input wire lb_done;
+  input wire write_err;
   input wire [DESC_COUNT_W-1:0] lb_nlists;
   input wire [DESC_NPAIRS_W-1:0] lb_npairs;
   input wire scatter_idle;
@@ -245,6 +247,7 @@ module vmd_desc_engine_jobs (
   reg lb_excl_reg;
   reg [1:0] build_step_reg;
   reg list_built_reg;
+  reg build_fail_reg;
   reg [ADDR_W-1:0] built_addr_reg;
   reg [DESC_COUNT_W-1:0] built_nlists_reg;
   reg [DESC_NPAIRS_W-1:0] built_npairs_reg;
@@ -254,6 +257,8 @@ module vmd_desc_engine_jobs (
   reg [WORDS_W-1:0] built_words_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [JOB_BEATS_W-1:0] built_beats_reg;
+
+  wire build_stop = drain || write_err || build_fail_reg;
 
   wire is_load = (head_kind == KIND_ATOMS) || (head_kind == KIND_TABLE) ||
       (head_kind == KIND_TYPES);
@@ -301,6 +306,7 @@ module vmd_desc_engine_jobs (
       lb_start_reg      <= 1'b0;
       lb_excl_reg       <= 1'b0;
       build_step_reg    <= BS_WAIT;
+      build_fail_reg    <= 1'b0;
       list_built_reg    <= 1'b0;
       built_nlists_reg  <= {DESC_COUNT_W{1'b0}};
       built_npairs_reg  <= {DESC_NPAIRS_W{1'b0}};
@@ -406,17 +412,23 @@ module vmd_desc_engine_jobs (
         lb_excl_addr_reg <= head_idx_addr;
         lb_excl_reg      <= head_excl;
         list_built_reg   <= 1'b0;
+        build_fail_reg   <= 1'b0;
         build_step_reg   <= BS_WAIT;
         jstate_reg       <= JS_BUILD;
       end
 
-      // Build completion, also while draining, because the list is then
-      // whole. Its read length is ready before the job ends, so a run of the
-      // built list never sees it half updated.
+      // Build completion. A write error or a drain that comes before the list
+      // is recorded stops it for good, because the packer's done and the
+      // registered write error can meet in one cycle. The read length is
+      // ready before the job ends, so a run of the built list never sees it
+      // half updated.
       if (jstate_reg == JS_BUILD) begin
+        if (build_stop) begin
+          build_fail_reg <= 1'b1;
+        end
         case (build_step_reg)
           BS_WAIT: begin
-            if (lb_done) begin
+            if (lb_done && !build_stop) begin
               built_addr_reg   <= lb_list_addr_reg;
               built_nlists_reg <= lb_nlists;
               built_npairs_reg <= lb_npairs;
@@ -424,14 +436,18 @@ module vmd_desc_engine_jobs (
             end
           end
           BS_WORDS: begin
-            built_words_reg <= {1'b0, built_nlists_reg, 1'b0} + {2'b00, built_npairs_reg};
-            build_step_reg  <= BS_BEATS;
+            if (!build_stop) begin
+              built_words_reg <= {1'b0, built_nlists_reg, 1'b0} + {2'b00, built_npairs_reg};
+              build_step_reg  <= BS_BEATS;
+            end
           end
           BS_BEATS: begin
-            built_beats_reg <= built_words_reg[JOB_BEATS_W+4:5] +
-                {{(JOB_BEATS_W - 1) {1'b0}}, |built_words_reg[4:0]};
-            list_built_reg <= 1'b1;
-            build_step_reg <= BS_DONE;
+            if (!build_stop) begin
+              built_beats_reg <= built_words_reg[JOB_BEATS_W+4:5] +
+                  {{(JOB_BEATS_W - 1) {1'b0}}, |built_words_reg[4:0]};
+              list_built_reg <= 1'b1;
+              build_step_reg <= BS_DONE;
+            end
           end
           default: begin
           end

@@ -22,6 +22,10 @@ the 27 neighbouring images.
 The plan for halo export and import was reviewed in the same way, with cases
 worked through the descriptor engine, the shared read slots, the scatter unit
 and the error rules.
+The plan for on-chip neighbor-list generation was reviewed in the same way,
+with a normal build and run, grid edges, rows that wrap in x, the minimum
+periodic grid, open axes, a two-region split, the error rules and the rate
+budget worked through it.
 
 2. First review
 ===============
@@ -116,4 +120,33 @@ the read slots, the import unit, the scatter unit and the engine.
           back-to-back test cannot see a missing wait                               the import ends only after its last add is written                 a_import_exclusive; top_halo import_and_run_back_to_back
    DR-H5  first = 0xFFFFFFF0, count = 0x20: a 32-bit first + count        low       first < ATOM_COUNT and count <= ATOM_COUNT - first, in two         top_halo export_range_and_decode_errors (both wrapped forms);
           passes the range check and the clear wraps into atoms 0-15                registered stages, no sum formed                                   model test_export_range_clears_nothing
+   =====  ==============================================================  ========  =================================================================  ==========================================================================
+
+6. List builder review
+======================
+
+The review of the list builder plan confirmed that every pair is a candidate
+exactly once, that no atom is paired with itself, that the written lists pass
+the list checks of RUN_PAIRS, that a list split at 256 entries works with the
+list tags and credits, and that the cell reach covers the list cutoff in
+skewed boxes. Its cases are given in the following table.
+
+.. table:: List builder review
+
+   =====  ==============================================================  ========  =================================================================  ==========================================================================
+   Case   Failing case                                                    Severity  Fix                                                                Covered by
+   =====  ==============================================================  ========  =================================================================  ==========================================================================
+   DR-L1  water box, R = 2, 7 cells per axis, 32 lanes: one range per     medium    cell RAM filled one landed beat per cycle, i record read in a      build rate against 70% in the full-box build tests of both builds
+          chunk fills 72.1% of lane slots, 70.0% with a cycle per i                 free bank of a partial chunk, first exclusion-row reads issued     (``make test-full``, ``top_build_full``); ``make build-model``
+          read, and less once a word-by-word cell RAM fill and the                  with the cell table reads, idle lanes take the next range where
+          first exclusion-row latency are added                                     their banks are free; rate computed by the model's walk first
+   DR-L2  two regions split along x: in x-fastest order the neighbor's    medium    cell table of a first atom and a count per cell, abutting cells    ``top_build_decomp`` split along x and along y; ``top_build`` directed
+          halo falls into 50 index runs, and one EXPORT_FORCES with                 of a row joined into one range; firmware keeps home cells in       case with cells out of order and a halo block between home cells
+          clear over it zeroes about 2,340 owned atoms                              x-fastest order and each neighbor's halo in one block
+   DR-L3  a two-region split of the 4,096-atom box needs about 4,681      low       stated that a window, duplicated cells included, must fit the      ``top_build_decomp`` on the reduced box; ``top_build_full`` on the large
+          atoms, past the small build, and the 768-atom CI box has too              atom store; the full-box split runs on the large build and the     build
+          few cells for R = 2 at a 0.9 nm list cutoff                               CI box takes a cutoff that gives 2R + 1 cells per periodic axis
+   DR-L4  capacity 120,000 words and DECERR from word 119,520 on: the     low       on a stop every list before the failing point is written and       ``top_build_errors``, capacity 1 to 300 words past a write error
+          cause is AXI_WRITE at write latency 50 and LIST_FULL at 200               every write response awaited; a write error is reported as         boundary, AXI_WRITE on every seed
+                                                                                    AXI_WRITE, otherwise the cause found
    =====  ==============================================================  ========  =================================================================  ==========================================================================

@@ -27,6 +27,15 @@ of indices names. Because every sum is an integer sum, a system divided in this
 way gives forces, energy and virial bit-identical to the same system on one
 block.
 
+The block can also build its own neighbor lists. Firmware sorts the atoms into
+a grid of cells and loads them so that the atoms of each cell are contiguous.
+BUILD_LIST then reads a table of the cells and writes to memory a half
+neighbor list of every pair of atoms within a list cutoff, in the format that
+RUN_PAIRS reads. The list cutoff includes a skin, so a list built once serves
+the steps that follow until the atoms have moved too far, and a RUN_PAIRS with
+its ``built`` flag set runs the last list built. The list written depends only
+on the inputs of the build, never on memory latency.
+
 Every sum in the block is an integer sum. The stored forces, energy and virial
 are therefore identical for every order in which pairs are listed, dealt to
 pipelines or delayed by memory, and the forces on all atoms sum to exactly zero
@@ -132,7 +141,7 @@ block after reset.
 While ``rst_n`` is low, every VALID and READY output of both interfaces is low
 and ``irq`` is low. Every register returns to its reset value, the sums of
 energy, virial and the pipelines' local sums are zero, every load-valid flag is
-clear and every counter is zero.
+clear, so no built list is held, and every counter is zero.
 
 When ``rst_n`` rises, the register interface accepts transfers in the first
 cycle. The block then clears the force accumulators in a sweep of 512 cycles,
@@ -195,6 +204,13 @@ The following table lists the registers.
    0x0B0   ``BOX_BX``               RW      0                                             box vector b, x component, signed, 2^-24 nm
    0x0B4   ``BOX_CX``               RW      0                                             box vector c, x component, signed
    0x0B8   ``BOX_CY``               RW      0                                             box vector c, y component, signed
+   0x0C0   ``GRID_SIZE``            RW      0x00010101                                    cells along each axis (4.4)
+   0x0C4   ``GRID_CTRL``            RW      0x00000001                                    reach and periodic axes (4.4)
+   0x0C8   ``HOME_LO``              RW      0                                             lowest home cell on each axis (4.4)
+   0x0CC   ``HOME_HI``              RW      0                                             highest home cell on each axis (4.4)
+   0x0D0   ``LIST_CUTOFF2``         RW      0x00A3D70A                                    list cutoff squared, 2^-24 nm^2 (reset 0.64 nm^2)
+   0x0D4   ``LIST_NLISTS``          RO      0                                             i-lists of the last completed BUILD_LIST
+   0x0D8   ``LIST_NPAIRS``          RO      0                                             j entries of the last completed BUILD_LIST
    ======  =======================  ======  ============================================  =====================================================
 
 ``STATUS.BUSY`` stays set while the ring is stopped with the failing descriptor
@@ -236,6 +252,7 @@ The fields of the read-only registers are given in the following table.
    ``STATUS``  5:4    runs in flight (0 to 2)
    ``LOADED``  0      atoms loaded
    ``LOADED``  1      type table loaded
+   ``LOADED``  2      a built list is held (section 8.5)
    ``LOADED``  15:8   kernel slot k loaded (bit 8 + k)
    ``LOADED``  22:16  number of types loaded (0 to 64), 0 while the type table is not loaded
    ==========  =====  ==================================================================================
@@ -265,6 +282,45 @@ following table gives the fields of one byte.
 The reset value maps normal pairs (class 0) to slots 0, 1 and 2, excluded pairs
 (class 1) to slot 3 alone and scaled 1-4 pairs (class 2) to slots 4, 5 and 6.
 Bits 31:24 are reserved and read zero.
+
+4.4 List builder registers
+--------------------------
+
+The grid of a BUILD_LIST, its home window and its list cutoff are set by the
+registers in the following table, which also gives the two counts of the last
+completed build. The x, y and z axes of the grid are those of the fractions
+along the box vectors a, b and c.
+
+.. table:: List builder fields
+
+   ================  =====  ==========================================================
+   Register          Bits   Field
+   ================  =====  ==========================================================
+   ``GRID_SIZE``     6:0    nx, cells along x, 1 to 64
+   ``GRID_SIZE``     14:8   ny, cells along y, 1 to 64
+   ``GRID_SIZE``     22:16  nz, cells along z, 1 to 64
+   ``GRID_CTRL``     1:0    reach R in cells, 1 or 2
+   ``GRID_CTRL``     8      x axis periodic
+   ``GRID_CTRL``     9      y axis periodic
+   ``GRID_CTRL``     10     z axis periodic
+   ``HOME_LO``       5:0    lowest home cell along x
+   ``HOME_LO``       13:8   lowest home cell along y
+   ``HOME_LO``       21:16  lowest home cell along z
+   ``HOME_HI``       5:0    highest home cell along x
+   ``HOME_HI``       13:8   highest home cell along y
+   ``HOME_HI``       21:16  highest home cell along z
+   ``LIST_CUTOFF2``  31:0   list cutoff squared, unsigned, 2^-24 nm^2
+   ``LIST_NLISTS``   31:0   i-lists written by the last completed BUILD_LIST
+   ``LIST_NPAIRS``   31:0   j entries written by the last completed BUILD_LIST
+   ================  =====  ==========================================================
+
+The other bits of these registers are reserved. They read zero and ignore
+writes. A field holds any value written to it, and values outside the ranges
+given are refused when a BUILD_LIST is taken (section 5.4). ``GRID_SIZE``,
+``GRID_CTRL``, ``HOME_LO``, ``HOME_HI``, ``LIST_CUTOFF2`` and the six box
+registers (the build registers) are sampled when a BUILD_LIST is taken, and the
+build uses the sampled values throughout. ``LIST_NLISTS`` and ``LIST_NPAIRS``
+change only when a build completes.
 
 5. Descriptors
 ==============
@@ -302,21 +358,31 @@ opcode does not use are reserved and must be zero.
                       EXPORT_FORCES: clear the exported accumulators
    10       energy    RUN_PAIRS: accumulate potential energy
    11       virial    RUN_PAIRS: accumulate the virial
-   15:12    reserved
+   12       built     RUN_PAIRS: run the built list (section 8.5)
+   12       excl      BUILD_LIST: read exclusion rows (section 6.8)
+   15:13    reserved
    22:16    arg       LOAD_TABLE: kernel slot 0 to 7; LOAD_TYPES: ntypes 1 to 64
    31:23    reserved
    63:32    count     LOAD_ATOMS: atoms 1 to capacity; RUN_PAIRS: i-lists;
                       EXPORT_FORCES: records from 1; IMPORT_FORCES: records 1
-                      to 65,536
+                      to 65,536; BUILD_LIST: list capacity in 16-bit words,
+                      0 allowed
    127:64   address   base address, 64-byte aligned (force records for
-                      EXPORT_FORCES and IMPORT_FORCES)
+                      EXPORT_FORCES and IMPORT_FORCES, the list for
+                      BUILD_LIST)
    159:128  npairs    RUN_PAIRS: j entries in the list
    159:128  first     EXPORT_FORCES: first atom exported
    191:160  reserved
+   191:128  cells     BUILD_LIST: address of the cell table, 64-byte aligned
    255:192  index     IMPORT_FORCES: address of the index list, 64-byte aligned
+   255:192  rows      BUILD_LIST: address of the exclusion rows, 64-byte
+                      aligned with ``excl``, zero without it
    =======  ========  ==========================================================
 
-Bits 255:192 are reserved for every opcode other than IMPORT_FORCES.
+Bits 255:192 are reserved for every opcode other than IMPORT_FORCES and
+BUILD_LIST, and bits 191:160 for every opcode other than BUILD_LIST. The
+``count``, ``address`` and ``npairs`` fields of a RUN_PAIRS with ``built`` set
+are reserved.
 
 5.3 Opcodes
 -----------
@@ -331,13 +397,16 @@ The opcodes are given in the following table.
    0x01  LOAD_ATOMS     loads ``count`` atom records from ``address``
    0x02  LOAD_TABLE     loads kernel slot ``arg`` from ``address``
    0x03  LOAD_TYPES     loads the type table for ``arg`` types from ``address``
-   0x04  RUN_PAIRS      streams ``count`` i-lists with ``npairs`` j entries
+   0x04  RUN_PAIRS      streams ``count`` i-lists with ``npairs`` j entries,
+                        or with ``built`` the built list
    0x05  STORE_FORCES   writes forces, energy and virial to ``address``
    0x06  FENCE          waits for everything before it, counts, interrupts
    0x07  EXPORT_FORCES  writes the force records of atoms ``first`` to
                         ``first + count - 1`` to ``address``
    0x08  IMPORT_FORCES  adds ``count`` force records from ``address`` into the
                         atoms named by the index list at ``index``
+   0x09  BUILD_LIST     writes the half neighbor list of the home cells'
+                        atoms to ``address``, at most ``count`` words
    ====  =============  =======================================================
 
 Every other opcode is a bad descriptor. A RUN_PAIRS may have zero lists and
@@ -350,24 +419,43 @@ A descriptor is checked when it is decoded. The following conditions stop the
 ring with the cause given in section 9: an unknown opcode, a reserved bit set
 (including flag bits that the opcode does not use), an address with any of bits
 5:0 set, a count, slot or ntypes out of range, and a RUN_PAIRS, STORE_FORCES,
-EXPORT_FORCES or IMPORT_FORCES whose inputs are not loaded. RUN_PAIRS needs the
-atoms, the type table and every kernel slot selected by an enabled lane of the
-class map it samples. STORE_FORCES, EXPORT_FORCES and IMPORT_FORCES need the
-atoms. A RUN_PAIRS whose list of ``2 x count + npairs`` words exceeds
-2^29 - 32 words is out of range. An EXPORT_FORCES with a ``count`` of zero and
-an IMPORT_FORCES with a ``count`` of zero or above 65,536 are out of range, and
-the ``index`` address of an IMPORT_FORCES is checked for alignment like
-``address``. When a descriptor has several faults, the lowest cause code of
-table 9.1 is reported. A RUN_PAIRS stopped at decode does not count in
-``RUNS_STARTED``.
+EXPORT_FORCES, IMPORT_FORCES or BUILD_LIST whose inputs are not loaded.
+RUN_PAIRS needs the atoms, the type table and every kernel slot selected by an
+enabled lane of the class map it samples, and with ``built`` set also a built
+list. STORE_FORCES, EXPORT_FORCES, IMPORT_FORCES and BUILD_LIST need the atoms.
+A RUN_PAIRS whose list of ``2 x count + npairs`` words exceeds 2^29 - 32 words
+is out of range. An EXPORT_FORCES with a ``count`` of zero and an IMPORT_FORCES
+with a ``count`` of zero or above 65,536 are out of range, and the ``index``
+address of an IMPORT_FORCES is checked for alignment like ``address``. So are
+the ``cells`` address of a BUILD_LIST and, with ``excl`` set, its ``rows``
+address. A nonzero ``rows`` address without ``excl`` counts as a reserved bit
+set. When a descriptor has several faults, the lowest cause code of table 9.1
+is reported. A RUN_PAIRS stopped at decode does not count in ``RUNS_STARTED``.
 
 The range of an EXPORT_FORCES depends on ``ATOM_COUNT``, which an earlier
 LOAD_ATOMS can change, so it is checked when the descriptor is taken, after
 every earlier descriptor has finished. The range is out when
 ``first >= ATOM_COUNT`` or ``count > ATOM_COUNT - first``. The sum
 ``first + count`` is never formed, so a range that wraps past 2^32 (for example
-``first = 2^32 - 16`` with ``count = 32``) is out of range too. A descriptor
-stopped by a check reads, writes and clears nothing.
+``first = 2^32 - 16`` with ``count = 32``) is out of range too.
+
+A BUILD_LIST depends on the atoms and registers that earlier descriptors and
+firmware leave, so its loaded atoms and its grid are checked when it is taken,
+after every earlier descriptor has completed. The grid is out of range when
+any of the following holds:
+
+* nx, ny or nz is 0 or above 64, or the product nx ny nz is above 4,096.
+* R is 0 or 3.
+* A periodic axis has fewer than 2R + 1 cells.
+* ``HOME_LO`` or ``HOME_HI`` is at or past the cell count on some axis.
+
+A home window whose ``HOME_LO`` is above its ``HOME_HI`` on any axis is empty,
+which is valid. In the same way, a RUN_PAIRS with ``built`` set is checked for
+a built list when it is taken, after every earlier BUILD_LIST has completed,
+and one stopped by this check does not count in ``RUNS_STARTED``.
+
+A descriptor stopped by a check reads, writes and clears nothing. A BUILD_LIST
+stopped by a check therefore leaves the built list that was held before it.
 
 6. Memory formats
 =================
@@ -543,6 +631,69 @@ p has been added and none at or after p, whatever the read latencies, so the
 cause and the accumulators after an error are deterministic. A record is never
 added under an index word that came back with an error response.
 
+6.7 Cell table
+--------------
+
+The cell table of a BUILD_LIST holds one 4-byte entry for each cell of the
+grid. The entry of cell (x, y, z) has the index c = x + nx (y + ny z) and is
+at ``cells + 4c``. The table is read in whole beats, and the entries past
+index nx ny nz - 1 in its last beat are ignored. The following table gives an
+entry.
+
+.. table:: Cell table entry
+
+   =====  =====  ========================================
+   Bits   Field  Format
+   =====  =====  ========================================
+   15:0   first  first atom of the cell
+   31:16  count  atoms in the cell, 0 for an empty cell
+   =====  =====  ========================================
+
+The atoms of a cell are ``first`` to ``first + count - 1`` in the atom store.
+Every entry of the table is checked, whether its cell is a home cell or not
+and whether it is empty or not. An entry whose ``first + count``, formed
+without wrap, is above ``ATOM_COUNT`` is an INDEX error.
+
+6.8 Exclusion rows
+------------------
+
+With ``excl`` set, a BUILD_LIST reads the exclusion row of every atom of its
+home cells. The row of atom a is the 64-byte beat at ``rows + 64a`` and holds
+32 words, word k at ``rows + 64a + 2k``. The following table gives a word.
+
+.. table:: Exclusion word
+
+   =====  =======  ================================================================
+   Bits   Field    Format
+   =====  =======  ================================================================
+   13:0   partner  atom index, ignored in an empty word
+   15:14  class    0 empty word, 1 excluded, 2 scaled 1-4, 3 not allowed
+   =====  =======  ================================================================
+
+A word of class 1 or 2 gives the class of the pair of atom a and its partner.
+When several words of one row name the same partner, the lowest of them gives
+the class. A row is judged as a whole, and the first of the following that
+applies is its error:
+
+1. AXI_READ, when its beat returned SLVERR or DECERR.
+2. LIST_FORMAT, when a word has class 3.
+3. INDEX, when a word of class 1 or 2 names a partner at or past
+   ``ATOM_COUNT``.
+
+Without ``excl`` no row is read.
+
+6.9 Built list
+--------------
+
+A BUILD_LIST writes its i-lists in the format of section 6.4, back to back from
+``address``, as 16-bit words of which 32 fill a beat. Each list has a header
+of two words, with the count word from 1 to 256, followed by its entries. The
+lists are taken in the order of section 8.5, so a completed build has written
+``2 x LIST_NLISTS + LIST_NPAIRS`` words. Every beat is written with the
+strobes of the words it holds set and the others low, so only the last beat of
+a build can have strobes low. Nothing is written at or past
+``address + 2 x count``.
+
 7. Arithmetic
 =============
 
@@ -711,6 +862,56 @@ sign-extended values. With an overflow bit set, the bits reported may depend on
 the order in which the hardware added, because wrapping depends on partial
 sums.
 
+7.7 List filter
+---------------
+
+BUILD_LIST passes or drops each candidate pair by a distance test of reduced
+precision, defined bit for bit in this section. The test works with the six
+box registers and ``LIST_CUTOFF2`` as sampled when the build is taken, and
+with the positions in the atom store. It is set up once per build:
+
+1. The magnitude ``|L|`` of a box register L is its value for ``BOX_X``,
+   ``BOX_Y`` and ``BOX_Z``, and the absolute value of the signed register for
+   ``BOX_BX``, ``BOX_CX`` and ``BOX_CY``, so that ``|-2^31| = 2^31``. ``o`` is
+   the bitwise OR of the six magnitudes.
+2. The shift ``sh`` is the number of leading zeros of ``o`` as a 32-bit value,
+   or 31 when ``o < 2``.
+3. Each register gives ``L16 = ((|L| x 2^sh) mod 2^32) >> 16``, written ax16,
+   by16, cz16, bx16, cx16 and cy16, and its sign ``sL``, set for a negative
+   off-diagonal register.
+4. With ``C = LIST_CUTOFF2`` and ``e = 2 sh - 8``, the threshold is
+   ``thr = min(C x 2^e, 2^32 - 1)`` when ``e >= 0`` and
+   ``thr = (C + 2^-e - 1) >> -e`` otherwise.
+
+For a candidate j of the i atom i the test takes these steps:
+
+1. ``u_k``, ``g_k`` and ``m_k`` are those of step 1 of section 7.2, and
+   ``n_k = m_k >> 16``, so ``0 <= n_k <= 2^15``.
+2. The term ``T(k, L)`` has the magnitude ``(n_k x L16) >> 3`` and is
+   negative when ``g_k xor sL`` is set. The sums are ``z0 = T(z, cz)``,
+   ``y0 = T(y, by) + T(z, cy)`` and ``x0 = T(x, ax) + T(y, bx) + T(z, cx)``.
+3. With ``Hb = by16 x 2^12``, ``Fb = by16 x 2^13`` and ``Fbx = bx16 x 2^13``,
+   negated when bx is negative: when ``y0 > Hb``, ``y1 = y0 - Fb`` and
+   ``x1 = x0 - Fbx``. When ``y0 < -Hb``, ``y1 = y0 + Fb`` and
+   ``x1 = x0 + Fbx``. Otherwise ``y1 = y0`` and ``x1 = x0``. Then, with
+   ``Ha = ax16 x 2^12`` and ``Fa = ax16 x 2^13``, ``x2 = x1 - Fa`` when
+   ``x1 > Ha``, ``x2 = x1 + Fa`` when ``x1 < -Ha``, and ``x2 = x1``
+   otherwise.
+4. The distances are ``f_k = min(|v| >> 12, 65535)`` for v of x2, y1 and z0.
+5. ``r2 = (f_x^2 >> 2) + (f_y^2 >> 2) + (f_z^2 >> 2)``.
+
+The pair passes when ``r2 < thr``. Every value of steps 2 and 3 lies within
+the signed 32-bit range, and r2 is below 2^32.
+
+The test has the bound ``delta = 11 x 2^(15 - sh) + 5`` in units of 2^-24 nm
+(3.4e-4 nm for a box of 3.47 nm, where sh is 6). Let
+``d`` be the length of the vector ``(d_x, d_y, d_z)`` that section 7.2 gives
+for the pair and ``c = sqrt(LIST_CUTOFF2 x 2^24)`` the list cutoff in the same
+units. For a box within the limits of section 7.2, with ``LIST_CUTOFF2`` in
+place of ``CUTOFF2``, every pair with ``d < c - delta`` passes. A pair at or
+beyond the list cutoff may also pass. It is then listed, and a run whose
+``CUTOFF2`` is below ``LIST_CUTOFF2`` gives it zero force, energy and virial.
+
 8. Operation
 ============
 
@@ -727,17 +928,20 @@ finished its effect on the atom store, the tables and the accumulators.
 STORE_FORCES waits until every earlier pair has been added to its accumulator.
 EXPORT_FORCES and IMPORT_FORCES follow the same rule. A RUN_PAIRS after either
 of them waits until it has completed, so no pair is in flight while an import
-adds. FENCE also waits until every write has its response. It then adds the number of
-descriptors completed since the previous FENCE, itself included, to
-``COMPLETED`` and sets ``IRQ_STATUS`` bit 0 when its irq flag is set. A
-descriptor is completed when its effect ends: a run when its last pair issues,
-a load when its last write is done, a store or an export when its last write
-response has arrived and an import when its last record has been added to its
-accumulator. A descriptor cut short by an error or an abort does not count, and
-an abort leaves ``COMPLETED`` as it is. The number of descriptors completed
-since the previous FENCE is kept through an error stop and an abort, so the
-first FENCE of the next ring also adds the descriptors that completed before
-the stop.
+adds. A BUILD_LIST runs alone. It waits until every earlier descriptor has
+completed, and every later descriptor waits until the build has completed, so
+no run, load, store, export or import overlaps a build. FENCE also waits until
+every write has its response. It then adds the number of descriptors completed
+since the previous FENCE, itself included, to ``COMPLETED`` and sets
+``IRQ_STATUS`` bit 0 when its irq flag is set. A descriptor is completed when
+its effect ends: a run when its last pair issues, a load when its last write is
+done, a store or an export when its last write response has arrived, an import
+when its last record has been added to its accumulator and a build when its
+last write response has arrived. A descriptor cut short by an error or an abort
+does not count, and an abort leaves ``COMPLETED`` as it is. The number of
+descriptors completed since the previous FENCE is kept through an error stop
+and an abort, so the first FENCE of the next ring also adds the descriptors
+that completed before the stop.
 
 8.2 Meeting points
 ------------------
@@ -770,6 +974,19 @@ resource.
    two EXPORT_FORCES with overlapping ranges          in ring order; a clear by the first is seen
    abort during EXPORT_FORCES or IMPORT_FORCES        drained, then every accumulator is cleared
    error during IMPORT_FORCES                         records before the failing position added
+   BUILD_LIST after any other descriptor              waits until that descriptor has completed
+   any descriptor after BUILD_LIST                    waits for the build's last write response
+   RUN_PAIRS with ``built`` after BUILD_LIST          runs the list of that build
+   BUILD_LIST while a built list is held              the old list is dropped as the build starts
+   LOAD_ATOMS while a built list is held              the list is kept and runs on the new atoms
+   build registers written while a build runs         the build keeps the values it sampled
+   build registers written while a build waits        the build may sample any mix of old and new
+                                                      values
+   abort during BUILD_LIST                            builder drained, no built list held
+   reset during BUILD_LIST                            no built list, both list counts zero
+   abort while a built list is held                   the list and both list counts are kept
+   error stop of a later descriptor                   the built list and both list counts are kept
+   list region over the cell table or rows            the list written is undefined
    =================================================  =============================================
 
 8.3 Run registers
@@ -794,6 +1011,86 @@ new values, and a box mixed in this way can break the limits of section 7.2.
 A RUN_PAIRS is active from the cycle it starts until its last pair issues.
 ``CNT_RUN`` counts cycles in which at least one run is active.
 
+8.5 List building
+-----------------
+
+A BUILD_LIST takes its cells from the cell table (section 6.7) and its grid
+from the build registers. The home cells are the cells (x, y, z) with
+``HOME_LO <= x, y, z <= HOME_HI`` on each axis, in increasing cell index c.
+The i atoms are the atoms of the home cells, cell by cell and in increasing
+index within a cell.
+
+The candidates of an i atom in cell (x, y, z) lie in cell rows, each a run of
+cells (x + dx, y + dy, z + dz) with one (dy, dz), taken in the following
+order:
+
+1. The own row (0, 0), which holds the own cell from atom i + 1 on and then
+   the cells dx = 1 to R.
+2. dz = 0 and dy = 1 to R, each with dx = -R to R.
+3. dz = 1 to R, then dy = -R to R for each, each with dx = -R to R.
+
+There are 1 + R + R (2R + 1) rows, 5 for R = 1 and 13 for R = 2. On a
+periodic axis a coordinate is taken modulo the cell count of that axis, and
+on an open axis a cell whose coordinate falls outside the grid is absent. The
+candidate order is the rows in the order above, the cells of a row in dx
+order, and the atoms of a cell in increasing index. The rows form a half
+shell, so with a grid that keeps the rules of section 8.6 every pair of atoms
+of home cells is a candidate exactly once, a pair of an atom of a home cell
+and an atom of another cell at most once, and a pair of two atoms outside the
+home cells never. No atom is a candidate of itself.
+
+A candidate j is listed when the pair (i, j) passes the filter of section 7.7.
+Its class is the one that the exclusion row of atom i gives for j, and 0
+(normal) when that row does not name j or ``excl`` is clear. The listed
+candidates of an i atom, in candidate order, are cut into i-lists of 256
+entries, the last holding the rest. An i atom with no listed candidate has no
+list.
+
+When the build completes, ``LIST_NLISTS`` and ``LIST_NPAIRS`` hold the number
+of lists and of entries written, ``LOADED`` bit 2 is set and the block keeps
+the list address. ``LOADED`` bit 2 is cleared when a BUILD_LIST passes the
+checks of section 5.4 and starts, so a build that stops or is aborted leaves
+no built list, while the two counts keep the values of the last completed
+build. The built list stays held through LOAD_ATOMS, through the error stop of
+any other descriptor and through an abort. Reset clears it.
+
+A RUN_PAIRS with ``built`` set runs the held list as a RUN_PAIRS with
+``count = LIST_NLISTS``, ``npairs = LIST_NPAIRS`` and the kept list address
+would, with the checks of section 6.4 against the ``ATOM_COUNT`` of that
+moment.
+
+8.6 Firmware rules for list building
+------------------------------------
+
+The block checks only the conditions of section 5.4 and the errors of section
+9.2. Firmware also keeps the following rules, without which a built list can
+miss pairs or hold wrong ones:
+
+* The cells are at least the list cutoff divided by R wide, face to face, on
+  every axis, so that every pair within the list cutoff lies within R cells
+  along each axis. A grid that spans the box has every axis periodic, with
+  at least 2R + 1 cells on each.
+* The atoms of each cell are contiguous in the atom store, and no two cells
+  share an atom.
+* For a region of a decomposed system, the grid is a window of one global
+  grid, and its open axes carry the halo cells around the home window. The
+  atoms of the window must fit the atom store, with a global cell that
+  appears on both sides of the window counted twice.
+* Exclusion rows are symmetric. When the row of atom a gives a class for atom
+  b, the row of atom b gives the same class for atom a, because a pair is
+  found from whichever of its atoms holds the other in its half shell.
+* The home cells are placed in x-fastest order, so that the atoms of a row of
+  home cells are one contiguous range, which the build rate depends on.
+* The halo cells of each neighboring region are placed in one contiguous
+  block of the atom store, so that one EXPORT_FORCES covers them.
+* ``LIST_CUTOFF2`` is at least the square of the force cutoff plus the skin
+  plus delta (section 7.7), and the box keeps the limits of section 7.2 with
+  ``LIST_CUTOFF2`` in place of ``CUTOFF2``.
+* The build registers are written only while no handed-over BUILD_LIST waits
+  to be taken, as for the run registers of section 8.3.
+* The list region from ``address`` to ``address + 2 x count`` overlaps
+  neither the cell table nor the exclusion rows.
+
 9. Errors, abort and interrupt
 ==============================
 
@@ -812,14 +1109,19 @@ following table gives the cause codes.
    1     BAD_OPCODE   unknown opcode
    2     RESERVED     a reserved bit is set
    3     MISALIGNED   an address has any of bits 5:0 set
-   4     RANGE        count, slot or ntypes out of range
+   4     RANGE        count, slot, ntypes, export range or grid out of
+                      range
    5     NOT_LOADED   an input of the descriptor is not loaded
-   6     INDEX        an i, j or import index at or past ``ATOM_COUNT``
-   7     LIST_FORMAT  a bad header word, a j entry of class 3 or an import
-                      index word with bits 15:14 set
+   6     INDEX        an i, j or import index, a cell table entry's end or
+                      an exclusion partner past ``ATOM_COUNT`` (sections 6.4,
+                      6.6, 6.7 and 6.8)
+   7     LIST_FORMAT  a bad header word, a j entry of class 3, an import
+                      index word with bits 15:14 set or an exclusion word of
+                      class 3
    8     LIST_COUNT   list and pair counts do not add up
    9     AXI_READ     SLVERR or DECERR on a read
    10    AXI_WRITE    SLVERR or DECERR on a write
+   11    LIST_FULL    a built list would pass its capacity
    ====  ===========  ===================================================
 
 On an error the block stops taking descriptors and discards list entries that
@@ -827,7 +1129,7 @@ have not issued. Pairs already issued keep their contributions to both atoms,
 and every open i-list is closed, so its force sum reaches its accumulator. When
 everything in flight has drained, the block sets ``ERR_CAUSE``, ``ERR_ADDR`` (the
 address of the descriptor that failed, or of the RUN_PAIRS, STORE_FORCES,
-EXPORT_FORCES or IMPORT_FORCES whose transfer failed), ``STATUS.STOPPED`` and ``IRQ_STATUS`` bit 1.
+EXPORT_FORCES, IMPORT_FORCES or BUILD_LIST whose transfer failed), ``STATUS.STOPPED`` and ``IRQ_STATUS`` bit 1.
 ``RING_HEAD`` then indexes the failing descriptor. Every descriptor before the
 failing one completes, so when two errors occur, the one of the earlier
 descriptor is reported. An AXI error on a list read names the RUN_PAIRS whose
@@ -841,7 +1143,31 @@ marked not loaded. An IMPORT_FORCES that fails keeps the records added before
 its failing position (section 6.6), and an EXPORT_FORCES cut short by a write
 error may have cleared accumulators that it read before the error. The ring stays stopped until an abort.
 
-9.2 Abort
+9.2 Build stop
+--------------
+
+A BUILD_LIST stops at its first failing point in the following order, whatever
+the read and write latencies:
+
+1. The cell table entries in index order. An entry fails with AXI_READ when
+   its beat returned SLVERR or DECERR, and with INDEX by the rule of
+   section 6.7.
+2. Then, for each i atom in the order of section 8.5, its exclusion row when
+   ``excl`` is set, which fails by the rules of section 6.8.
+3. And then that atom's lists in order. A list fails with LIST_FULL when the
+   words written before it, its two header words and its entries add up to
+   more than ``count``.
+
+Every list before the failing point is written, and no word of the failing
+list or of a later one. The build reports its stop only once every one of its
+write responses has arrived. When any of them was SLVERR or DECERR the cause
+is AXI_WRITE, otherwise the cause of the failing point. A write error can come
+before the failing point is reached, and the lists after the failed write may
+then be left unwritten. Nothing is ever written at or past
+``address + 2 x count``. Cell table beats and exclusion rows past the failing
+point may be read. A build that stops leaves no built list (section 8.5).
+
+9.3 Abort
 ---------
 
 Writing 1 to ``CTRL.ABORT`` sets ``RING_HEAD`` and ``RING_TAIL`` to zero at
@@ -852,7 +1178,11 @@ returns to idle. Ring registers written while ``ABORT_BUSY`` is set are kept and
 honoured once it clears. A write burst already addressed when the abort arrives
 is completed with its strobes low.
 
-9.3 Interrupt
+An abort during a BUILD_LIST drains the builder's reads and writes like other
+work. The lists already written stay in memory, and no built list is held
+afterwards. An abort while no build runs keeps the built list.
+
+9.4 Interrupt
 -------------
 
 ``irq`` is high while any bit of ``IRQ_STATUS`` is set with its enable bit in

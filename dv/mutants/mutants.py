@@ -43,6 +43,12 @@ PROOF_TIMEOUT = 1800
 
 # Unit files, by kind, with the test that is meant to catch a fault there
 CONTROL = {
+    "vmd_list_builder_walk": "list_builder_walk",
+    "vmd_list_builder_cells": "list_builder_walk",
+    "vmd_list_builder_chunks": "list_builder_walk",
+    "vmd_list_builder_pack": "list_builder_pack",
+    "vmd_list_builder_excl": "list_builder_pack",
+    "vmd_list_builder_out": "list_builder_pack",
     "vmd_regs": "regs",
     "vmd_desc_engine": "desc_engine",
     "vmd_dma": "dma",
@@ -54,6 +60,8 @@ CONTROL = {
     "vmd_rr_arb": "prim_arb",
 }
 DATAPATH = {
+    "vmd_list_builder_filter": "list_builder_filter",
+    "vmd_list_builder_lane": "list_builder_filter",
     "vmd_force_pipe": "force_pipe",
     "vmd_pipe": "force_pipe",
     "vmd_type_table": "force_pipe",

@@ -259,6 +259,18 @@ def copy_tree(destination, row=None):
     return True
 
 
+# A simulation that a checker assertion stops leaves no results file. It
+# kills only when the log shows that a test case was running and failed.
+def stopped_in_test(log):
+    try:
+        text = log.read_text(errors="replace")
+    except OSError:
+        return False
+    return "cocotb.regression" in text and " running " in text and (
+        "[ProcAssertFail]" in text or re.search(r"cocotb\.regression\s+\S+ failed", text) is not None
+    )
+
+
 # Only a failed test case kills. A build error or a wall-clock time-out does
 # not, while the testbench's own cycle watchdog fails its test case.
 def run_one(row):
@@ -287,7 +299,7 @@ def run_one(row):
     try:
         cases = list(ElementTree.parse(folder / "results.xml").getroot().iter("testcase"))
     except (OSError, ElementTree.ParseError):
-        return "no build"
+        return "killed" if stopped_in_test(folder / "sim.log") else "no build"
     failed = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
     return "killed" if status is not None and failed else "survived"
 

@@ -3,11 +3,12 @@
 # =============================================================================
 
 import logging
+import math
 import os
 import random
 import sys
 import time
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 from functools import lru_cache
 from pathlib import Path
 
@@ -26,7 +27,8 @@ try:
 except ImportError:
     sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from vmd_model import image, model, reference, scenario  # noqa: E402
+from vmd_model import build as listbuild  # noqa: E402
+from vmd_model import image, model, numeric, reference, scenario, tables  # noqa: E402
 from vmd_model import system as water  # noqa: E402
 
 CLOCK_PS        = 2500
@@ -231,7 +233,7 @@ class CheckedAxiRamWrite(AxiRamWrite):
                         if byte is not None:
                             self.write(beat_address + k, bytes([byte]))
                     env.write_log.append((beat_address, strobe))
-            delay = env.rng.randint(*WRITE_LATENCY)
+            delay = env.rng.randint(*env.write_latency)
             self.responses.append((env.cycle + delay, resp))
             self._resp_wake.set()
 
@@ -295,6 +297,7 @@ class VmdEnv:
         self.rng = random.Random(self.seed)
         self.log = logging.getLogger("cocotb.vmd_env")
         self.read_latency = read_latency
+        self.write_latency = WRITE_LATENCY
         self.read_latency_ranges = []
         self.violations = []
         self.read_errors = []
@@ -803,3 +806,560 @@ async def water_step(env, atoms, seed, label="step", shape=None):
     report_targets(env, label, counters)
     await env.finish()
     return info, counters
+
+
+# -----------------------------------------------------------------------------
+# List build
+# -----------------------------------------------------------------------------
+OP_BUILD_LIST      = 0x09
+EXCL_FLAG_BIT      = 12
+BUILT_FLAG_BIT     = 12
+CELL_ADDRESS_LSB   = 128
+EXCL_ADDRESS_LSB   = 192
+ADDRESS_MASK       = (1 << 64) - 1
+CAUSE_LIST_FULL    = 11
+LOADED_LIST        = 1 << 2
+CELL_BYTES         = 4
+EXCL_ROW_WORDS     = 32
+EXCL_ROW_BYTES     = 64
+LIST_ENTRIES_MAX   = 256
+HEADER_CLASS       = 3
+WORD_CLASS_LSB     = 14
+WORD_ATOM_MASK     = 0x3FFF
+BUILD_RATE_TARGET  = 0.70
+FILTER_DELTA_STEPS = 7
+GRID_SIZE_MASK     = 0x7F
+GRID_HOME_MASK     = 0x3F
+GRID_NAMES         = ("GRID_SIZE", "GRID_CTRL", "HOME_LO", "HOME_HI", "LIST_CUTOFF2")
+BUILD_REGISTERS    = ("RING_HEAD", "COMPLETED", "IRQ_STATUS", "ERR_CAUSE", "ERR_ADDR_LO", "ERR_ADDR_HI",
+                      "LOADED", "ATOM_COUNT", "STATUS", "LIST_NLISTS", "LIST_NPAIRS")
+
+
+def build_list(address, capacity, cells, excl=None, extra=0):
+    """BUILD_LIST descriptor; excl is the exclusion table address, or None for a build without rows."""
+    word = image.descriptor(OP_BUILD_LIST, count=capacity, address=address, extra=extra).word
+    word |= (cells & ADDRESS_MASK) << CELL_ADDRESS_LSB
+    if excl is not None:
+        word |= (1 << EXCL_FLAG_BIT) | ((excl & ADDRESS_MASK) << EXCL_ADDRESS_LSB)
+    return image.Descriptor(word)
+
+
+def run_built(energy=True, virial=True, extra=0):
+    """RUN_PAIRS of the built list."""
+    return image.descriptor(image.OP_RUN_PAIRS, energy=energy, virial=virial, extra=(1 << BUILT_FLAG_BIT) | extra)
+
+
+def cutoff2_register(cutoff_nm):
+    """CUTOFF2 or LIST_CUTOFF2 value of a cutoff in nm."""
+    return int(round(cutoff_nm * cutoff_nm / tables.AREA_UNIT))
+
+
+def cutoff_nm(cutoff2):
+    return math.sqrt(cutoff2 * tables.AREA_UNIT)
+
+
+@dataclass(frozen=True)
+class Grid:
+    size: tuple                          # cells along x, y and z
+    reach: int = 1
+    periodic: tuple = (True, True, True)
+    lo: tuple = (0, 0, 0)
+    hi: tuple = None                     # highest home cell per axis; None for the whole grid
+
+    @property
+    def home_hi(self):
+        return tuple(n - 1 for n in self.size) if self.hi is None else self.hi
+
+    @property
+    def cells(self):
+        return int(np.prod(self.size))
+
+    def index(self, coords):
+        """Cell index of (..., 3) cell coordinates."""
+        coords = np.asarray(coords, dtype=np.int64)
+        nx, ny, _ = self.size
+        return coords[..., 0] + nx * (coords[..., 1] + ny * coords[..., 2])
+
+    def coords(self, index):
+        nx, ny, _ = self.size
+        return index % nx, index // nx % ny, index // (nx * ny)
+
+    def is_home(self, coords):
+        coords = np.asarray(coords, dtype=np.int64)
+        inside = np.ones(coords.shape[:-1], dtype=bool)
+        for axis in range(3):
+            inside &= (coords[..., axis] >= self.lo[axis]) & (coords[..., axis] <= self.home_hi[axis])
+        return inside
+
+    def registers(self):
+        size = sum((n & GRID_SIZE_MASK) << (8 * axis) for axis, n in enumerate(self.size))
+        ctrl = self.reach | sum(int(bool(p)) << (8 + axis) for axis, p in enumerate(self.periodic))
+        lo = sum((n & GRID_HOME_MASK) << (8 * axis) for axis, n in enumerate(self.lo))
+        hi = sum((n & GRID_HOME_MASK) << (8 * axis) for axis, n in enumerate(self.home_hi))
+        return {"GRID_SIZE": size, "GRID_CTRL": ctrl, "HOME_LO": lo, "HOME_HI": hi}
+
+
+async def set_grid(env, grid, list_cutoff2):
+    for name, value in grid.registers().items():
+        await env.write_reg(name, value)
+    await env.write_reg("LIST_CUTOFF2", list_cutoff2)
+
+
+# -----------------------------------------------------------------------------
+# Cell lists as firmware bins them
+# -----------------------------------------------------------------------------
+@dataclass
+class CellLayout:
+    system: water.System                 # atoms in store order
+    order: np.ndarray                    # source atom of every store atom
+    grid: Grid
+    table: np.ndarray                    # (cells, 2) first atom and count
+    cell_of: np.ndarray                  # (atoms, 3) grid cell of every store atom
+
+    @property
+    def count(self):
+        return self.system.count
+
+    @property
+    def home(self):
+        return self.grid.is_home(self.cell_of)
+
+    def table_image(self):
+        words = (self.table[:, 0] & 0xFFFF) | ((self.table[:, 1] & 0xFFFF) << 16)
+        return image.pad_beats(np.asarray(words, dtype="<u4").tobytes())
+
+
+def cell_coords(frac, size):
+    """Grid cell of every atom from its box fractions."""
+    frac = np.asarray(frac, dtype=np.int64)
+    return np.stack([(frac[:, axis] * size[axis]) >> 32 for axis in range(3)], axis=1)
+
+
+def remap_system(system, order):
+    """The system with its atoms in store order; a source atom stored twice keeps its pairs on every copy."""
+    order = np.asarray(order, dtype=np.int64)
+    copies = {}
+    for local, source in enumerate(order.tolist()):
+        copies.setdefault(source, []).append(local)
+
+    def remap(pairs):
+        out = set()
+        for a, b in pairs:
+            for la in copies.get(a, ()):
+                for lb in copies.get(b, ()):
+                    out.add((min(la, lb), max(la, lb)))
+        return out
+
+    molecules = [[copies[a][0] for a in mol if a in copies] for mol in system.molecules]
+    return replace(system, frac=system.frac[order], types=system.types[order], charges=system.charges[order],
+                   molecules=[m for m in molecules if m], excluded=remap(system.excluded),
+                   scaled14=remap(system.scaled14))
+
+
+def layout_from_members(system, grid, members, cell_order=None):
+    """Store order from the source atoms of every cell (members[c]), with the cells placed in cell_order."""
+    cell_order = range(grid.cells) if cell_order is None else cell_order
+    table = np.zeros((grid.cells, 2), dtype=np.int64)
+    parts = []
+    coords = []
+    first = 0
+    for cell in cell_order:
+        atoms = np.asarray(members[cell], dtype=np.int64)
+        table[cell] = (first, len(atoms))
+        parts.append(atoms)
+        coords.append(np.tile(np.array(grid.coords(cell), dtype=np.int64), (len(atoms), 1)))
+        first += len(atoms)
+    placed = set(cell_order)
+    for cell in range(grid.cells):
+        if cell not in placed:
+            table[cell] = (first, 0)
+    order = np.concatenate(parts) if parts else np.zeros(0, dtype=np.int64)
+    coords = np.concatenate(coords) if coords else np.zeros((0, 3), dtype=np.int64)
+    return CellLayout(remap_system(system, order), order, grid, table, coords)
+
+
+def bin_system(system, grid):
+    """Whole-box layout: atoms binned by their fractions, cells stored in index order."""
+    flat = grid.index(cell_coords(system.frac, grid.size))
+    members = [[] for _ in range(grid.cells)]
+    for atom, cell in enumerate(flat.tolist()):
+        members[cell].append(atom)
+    return layout_from_members(system, grid, members)
+
+
+def exclusion_words(system, count, extra=None):
+    """Exclusion rows from the topology, (count, 32) words; extra maps an atom to words appended to its row."""
+    rows = [[] for _ in range(count)]
+    for pairs, pair_class in ((system.excluded, numeric.CLASS_EXCLUDED), (system.scaled14, numeric.CLASS_SCALED14)):
+        for a, b in sorted(pairs):
+            rows[a].append(pair_class << WORD_CLASS_LSB | b)
+            rows[b].append(pair_class << WORD_CLASS_LSB | a)
+    rows = [sorted(words, key=lambda word: word & WORD_ATOM_MASK) for words in rows]
+    for atom, words in (extra or {}).items():
+        rows[atom].extend(words)
+    table = np.zeros((count, EXCL_ROW_WORDS), dtype=np.int64)
+    for atom, words in enumerate(rows):
+        if len(words) > EXCL_ROW_WORDS:
+            raise ValueError("atom %d names %d partners, a row holds %d" % (atom, len(words), EXCL_ROW_WORDS))
+        table[atom, :len(words)] = words
+    return table
+
+
+def random_system(count, box_reg, rng, tilt_reg=(0, 0, 0), centre=None, spread=None):
+    """Atoms of random type and charge at random fractions, or in a cube of fractions about centre."""
+    if centre is None:
+        frac = rng.integers(0, 1 << 32, size=(count, 3), dtype=np.int64)
+    else:
+        low = np.asarray(centre, dtype=np.float64) - spread / 2
+        frac = np.floor(np.mod(low + rng.random((count, 3)) * spread, 1.0) * 2.0 ** 32).astype(np.int64) % (1 << 32)
+    c6_unit, c12_unit, c6, c12 = water.quantize_types()
+    return water.System(
+        box_reg=tuple(box_reg), frac=frac.astype(np.uint32),
+        types=rng.integers(0, len(water.TYPE_PARAMS), size=count), charges=rng.integers(-2000, 2000, size=count),
+        ntypes=len(water.TYPE_PARAMS), c6_unit=c6_unit, c12_unit=c12_unit, c6=c6, c12=c12,
+        tilt_reg=tuple(tilt_reg), shape="ortho" if not any(tilt_reg) else "skewed")
+
+
+# -----------------------------------------------------------------------------
+# Build inputs, run and checks
+# -----------------------------------------------------------------------------
+@dataclass
+class BuildBuffers:
+    atoms: int = 0
+    cells: int = 0
+    excl: int = None
+    list: int = 0
+    capacity: int = 0
+    step: scenario.StepBuffers = None
+
+    @property
+    def region(self):
+        """Bytes compared after a build: the capacity, rounded up to beats, and one beat past it."""
+        return image.BEAT_BYTES * (image.beats(2 * self.capacity) + 1)
+
+
+def capacity_bound(layout, list_cutoff2):
+    """Words that any list of the layout fits in, from float64 pairs well past the list cutoff."""
+    i, j = water.find_pairs(layout.system, 1.1 * cutoff_nm(list_cutoff2) + 0.02)
+    home = layout.home
+    pairs = int(np.count_nonzero(home[i] | home[j]))
+    return pairs + 2 * int(np.count_nonzero(home)) * 2 + 64
+
+
+def write_build_inputs(env, layout, capacity, excl=True, rows=None, table_set=None):
+    """Atoms, cell table, exclusion rows and the canary-filled list region; with table_set also tables,
+    types and a store buffer."""
+    buffers = BuildBuffers(capacity=capacity)
+    system = layout.system
+    if table_set is not None:
+        buffers.step = scenario.write_step_inputs(env.memory, env.alloc, system, table_set, [],
+                                                  scenario.used_slots(env.model.regs["CLASS_MAP"]))
+        buffers.atoms = buffers.step.atoms
+        env.prepare_store(buffers.step.store, system.count)
+    else:
+        buffers.atoms = scenario.write_atoms(env.memory, env.alloc, system.frac, system.types, system.charges)
+    table = layout.table_image()
+    buffers.cells = env.alloc.alloc(len(table))
+    env.memory.write(buffers.cells, table)
+    if excl:
+        words = exclusion_words(system, system.count) if rows is None else rows
+        data = np.asarray(words, dtype="<u2").tobytes()
+        buffers.excl = env.alloc.alloc(len(data))
+        env.memory.write(buffers.excl, data)
+    buffers.list = env.alloc.alloc(buffers.region, align=4096)
+    env.memory.write(buffers.list, bytes([CANARY]) * buffers.region)
+    env.allow_writes(buffers.list, 2 * capacity)
+    return buffers
+
+
+def build_descriptor(buffers, extra=0):
+    return build_list(buffers.list, buffers.capacity, buffers.cells, buffers.excl, extra)
+
+
+def build_timeout(env, layout):
+    """Watchdog of one build, far above its expected cycles."""
+    home = int(np.count_nonzero(layout.home))
+    return 40000 + 3 * home * layout.count // env.cfg["banks"] + 32 * home + 8 * layout.grid.cells
+
+
+def list_words(data):
+    return np.frombuffer(bytes(data), dtype="<u2").astype(np.int64)
+
+
+def check_list_memory(env, buffers):
+    """The list region and the beat past it against the model, byte for byte.
+
+    After a write error the words from the failed beat to the end of the
+    lists before the stop are left out, because the block may stop writing
+    there and the memory decides what a failed beat holds.
+    """
+    got = env.ram.read(buffers.list, buffers.region)
+    want = env.shadow.read(buffers.list, buffers.region)
+    records = [b for b in env.model.builds if b.address == buffers.list]
+    assert records, "the model ran no build of the list at 0x%x" % buffers.list
+    result = records[-1].result
+    skip = (0, 0)
+    if result is not None and result.write_error_beat is not None:
+        skip = (image.BEAT_BYTES * result.write_error_beat, 2 * len(result.words))
+    wrong = [k for k in range(0, buffers.region, 2)
+             if got[k:k + 2] != want[k:k + 2] and not skip[0] <= k < skip[1]]
+    if wrong:
+        shown = ["word %d: 0x%s, expected 0x%s" % (k // 2, got[k:k + 2][::-1].hex(), want[k:k + 2][::-1].hex())
+                 for k in wrong[:6]]
+        raise AssertionError("list at 0x%x differs from the model in %d words (capacity %d): %s" % (
+            buffers.list, len(wrong), buffers.capacity, "; ".join(shown)))
+    return result
+
+
+def parse_list(words):
+    """NeighborList of built list words; the format is checked on the way."""
+    words = np.asarray(words, dtype=np.int64)
+    lists = []
+    position = 0
+    while position < len(words):
+        head, count = int(words[position]), int(words[position + 1])
+        assert head >> WORD_CLASS_LSB == HEADER_CLASS, "word %d: 0x%04x is not a header" % (position, head)
+        assert 1 <= count <= LIST_ENTRIES_MAX, "word %d: list of %d entries" % (position + 1, count)
+        entries = words[position + 2:position + 2 + count]
+        assert len(entries) == count, "list at word %d runs past the end" % position
+        assert not np.any(entries >> WORD_CLASS_LSB == HEADER_CLASS), "header class among the entries"
+        lists.append((head & WORD_ATOM_MASK, entries & WORD_ATOM_MASK, entries >> WORD_CLASS_LSB))
+        position += 2 + count
+    return water.NeighborList(lists)
+
+
+async def read_built_list(env, buffers):
+    """The built list in memory, sized by LIST_NLISTS and LIST_NPAIRS."""
+    nlists = await env.reg("LIST_NLISTS")
+    npairs = await env.reg("LIST_NPAIRS")
+    nwords = 2 * nlists + npairs
+    assert nwords <= buffers.capacity, "LIST_NLISTS %d and LIST_NPAIRS %d pass the capacity %d" % (
+        nlists, npairs, buffers.capacity)
+    nlist = parse_list(list_words(env.ram.read(buffers.list, 2 * nwords)))
+    assert nlist.count == nlists and nlist.npairs == npairs, "list holds %d lists and %d pairs" % (
+        nlist.count, nlist.npairs)
+    return nlist
+
+
+def pair_offsets(layout, i, j):
+    """Cell offsets from i to j with periodic wrap, and whether every axis is within the reach."""
+    grid = layout.grid
+    delta = layout.cell_of[j] - layout.cell_of[i]
+    within = np.ones(len(i), dtype=bool)
+    for axis in range(3):
+        n = grid.size[axis]
+        d = delta[:, axis]
+        if grid.periodic[axis]:
+            d = np.mod(d, n)
+            d = np.where(d <= grid.reach, d, d - n)
+        delta[:, axis] = d
+        within &= np.abs(d) <= grid.reach
+    return delta, within
+
+
+def candidate_mask(layout, i, j):
+    """Whether j is a candidate of i: i home, j in its half shell or later in its own cell."""
+    delta, within = pair_offsets(layout, i, j)
+    dx, dy, dz = delta[:, 0], delta[:, 1], delta[:, 2]
+    forward = (dz > 0) | ((dz == 0) & (dy > 0)) | ((dz == 0) & (dy == 0) & (dx > 0))
+    own = (dx == 0) & (dy == 0) & (dz == 0) & (j > i)
+    return layout.home[i] & within & (forward | own)
+
+
+def check_pairs(layout, nlist, list_cutoff2, delta_nm):
+    """Every listed pair is a candidate once; every candidate pair within the list cutoff less delta by float64
+    is listed. Returns the float64 pair count."""
+    i, j, _ = nlist.flatten()
+    n = layout.count
+    outside = ~candidate_mask(layout, i, j)
+    assert not outside.any(), "listed pairs outside the half shells: %s" % (
+        list(zip(i[outside][:4].tolist(), j[outside][:4].tolist())))
+    keys = np.minimum(i, j) * n + np.maximum(i, j)
+    unique, counts = np.unique(keys, return_counts=True)
+    assert np.all(counts == 1), "pairs listed twice: %s" % [divmod(int(k), n) for k in unique[counts > 1][:4]]
+
+    a, b = water.find_pairs(layout.system, cutoff_nm(list_cutoff2) - delta_nm)
+    expected = candidate_mask(layout, a, b) | candidate_mask(layout, b, a)
+    wanted = a[expected] * n + b[expected]
+    missing = np.setdiff1d(wanted, keys)
+    assert len(missing) == 0, "%d pairs within the list cutoff less delta are not listed, first %s" % (
+        len(missing), [divmod(int(k), n) for k in missing[:4]])
+    return len(wanted)
+
+
+def filter_delta_nm(system, list_cutoff2):
+    """The specification's bound delta of the filter for the box, 7 x 2^(16 - sh) in 2^-24 nm, in nm."""
+    box6 = tuple(system.box_reg) + tuple(v & 0xFFFFFFFF for v in system.tilt_reg)
+    shift = listbuild.filter_setup(box6, list_cutoff2).sh
+    return FILTER_DELTA_STEPS * 2.0 ** (16 - shift) * tables.LENGTH_UNIT
+
+
+async def run_build(env, descs, timeout):
+    """Hand over a batch ending in a FENCE and wait for it."""
+    start = env.cycle
+    await env.submit(descs)
+    assert env.model.err_cause == 0, "model stopped with %s" % model.CAUSE_NAMES.get(
+        env.model.err_cause, env.model.err_cause)
+    await env.wait_fence(timeout)
+    return env.cycle - start
+
+
+@dataclass
+class BuildStep:
+    buffers: BuildBuffers
+    nlist: water.NeighborList
+    cycles: int
+    store: object = None
+
+
+async def built_step(env, layout, list_cutoff2, table_set=None, capacity=None, excl=True, rows=None,
+                     label="build"):
+    """BUILD_LIST, checked against the model byte for byte, and with table_set RUN_PAIRS of the built list
+    back to back, STORE_FORCES and FENCE."""
+    system = layout.system
+    if capacity is None:
+        capacity = capacity_bound(layout, list_cutoff2)
+    buffers = write_build_inputs(env, layout, capacity, excl, rows, table_set)
+    await env.set_box(system.box_reg, env.box_tilt(system))
+    await set_grid(env, layout.grid, list_cutoff2)
+    if table_set is not None:
+        descs = scenario.load_descriptors(buffers.step, system.count, system.ntypes)
+        descs += [build_descriptor(buffers), run_built(), image.store_forces(buffers.step.store),
+                  image.fence(True)]
+    else:
+        descs = [image.load_atoms(buffers.atoms, system.count), build_descriptor(buffers), image.fence(True)]
+    timeout = build_timeout(env, layout)
+    if table_set is not None:
+        timeout += env.step_timeout(capacity, capacity // 16, capacity // 8)
+    cycles = await run_build(env, descs, timeout)
+    check_list_memory(env, buffers)
+    await env.check_registers(BUILD_REGISTERS)
+    nlist = await read_built_list(env, buffers)
+    step = BuildStep(buffers, nlist, cycles)
+    if table_set is not None:
+        stores = env.check_stores()
+        assert len(stores) == 1
+        step.store = stores[0]
+    env.log.info("%s: %d atoms, grid %s R=%d, %d lists, %d pairs, %d cycles", label, system.count,
+                 layout.grid.size, layout.grid.reach, nlist.count, nlist.npairs, cycles)
+    return step
+
+
+def host_list(layout, cutoff2, skin=0.03):
+    """Host half list of the layout's atoms a little past the force cutoff, with the topology's classes."""
+    return water.half_list(layout.system, cutoff_nm(cutoff2), skin=skin)
+
+
+def same_results(store, other, label):
+    """Forces, energy and virial of two model stores bit for bit."""
+    wrong = np.flatnonzero(np.any(store.forces != other.forces, axis=1))
+    assert len(wrong) == 0, "%s: forces differ at %d atoms, first %s" % (label, len(wrong), wrong[:8].tolist())
+    assert store.energy == other.energy, "%s: energy %d and %d" % (label, store.energy, other.energy)
+    assert store.virial == other.virial, "%s: virial %s and %s" % (label, store.virial, other.virial)
+
+
+# -----------------------------------------------------------------------------
+# Build rate at the ports
+# -----------------------------------------------------------------------------
+@dataclass
+class BuildMarks:
+    first_read: int = None               # cycle of the first cell-table read address
+    last_write: int = None               # cycle of the last list data beat
+    list_beats: int = 0
+
+
+async def watch_build(env, cells, cells_bytes, list_low, list_high, marks):
+    """Address and data handshakes of the build on m_axi, one sample per cycle."""
+    dut = env.dut
+    addresses = []
+    beats = []
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        cycle = env.cycle
+        if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+            address = int(dut.m_axi_araddr.value)
+            if marks.first_read is None and cells <= address < cells + cells_bytes:
+                marks.first_read = cycle
+        if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+            address = int(dut.m_axi_awaddr.value)
+            addresses.extend(address + BEAT_BYTES * k for k in range(int(dut.m_axi_awlen.value) + 1))
+        if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+            beats.append(cycle)
+
+        # data may run ahead of its address, so beats and addresses pair up in order
+        while addresses and beats:
+            address = addresses.pop(0)
+            beat = beats.pop(0)
+            if list_low <= address < list_high:
+                marks.last_write = beat
+                marks.list_beats += 1
+
+
+def candidate_count(env, buffers):
+    """Candidates of the model's build of a list: every atom of every merged range of every i atom."""
+    records = [b for b in env.model.builds if b.address == buffers.list and b.result is not None]
+    assert records, "the model ran no build of the list at 0x%x" % buffers.list
+    return records[-1].result.candidates
+
+
+def report_build_rate(env, label, candidates, marks, target=True):
+    """Lane slots carrying a candidate, against the target where it applies; a miss is a known issue, not a
+    test failure."""
+    assert marks.first_read is not None and marks.last_write is not None, "build ports not seen: %s" % marks
+    cycles = marks.last_write - marks.first_read + 1
+    rate = candidates / (env.cfg["banks"] * cycles)
+    env.log.info("%s: %d candidates in %d cycles on %d lanes, build rate %.1f%% (target %.0f%%%s)", label,
+                 candidates, cycles, env.cfg["banks"], 100 * rate, 100 * BUILD_RATE_TARGET,
+                 "" if target else " for the 4,096-atom box")
+    if target and rate < BUILD_RATE_TARGET:
+        env.log.warning("KNOWN ISSUE %s: build rate %.1f%% below the %.0f%% target", label, 100 * rate,
+                        100 * BUILD_RATE_TARGET)
+    return rate
+
+
+# -----------------------------------------------------------------------------
+# Build cases
+# -----------------------------------------------------------------------------
+@lru_cache(maxsize=None)
+def water_system(atoms, seed, shape="ortho"):
+    return water.water_box(atoms, seed=seed, shape=shape)
+
+
+@lru_cache(maxsize=None)
+def build_tables(cutoff2):
+    """Kernel tables of a force cutoff for the water box types."""
+    c6_unit, c12_unit, _, _ = water.quantize_types()
+    return tables.generate(cutoff2, c6_unit=c6_unit, c12_unit=c12_unit)
+
+
+def face_widths(system):
+    """Distance between opposite faces of the box along each cell axis, in nm."""
+    return 1.0 / np.linalg.norm(np.linalg.inv(system.box_matrix_nm), axis=0)
+
+
+def grid_for(system, list_cutoff_nm, reach, **kwargs):
+    """The finest whole-box grid whose cells are at least the list cutoff over the reach across."""
+    size = tuple(int(min(64, math.floor(w * reach / list_cutoff_nm))) for w in face_widths(system))
+    assert all(n >= 2 * reach + 1 for n in size), "grid %s too coarse for R=%d" % (size, reach)
+    return Grid(size, reach, **kwargs)
+
+
+async def expect_stop(env, descs, cause, failing, timeout=200000):
+    """Hand over descs, wait for the error stop, check the report, abort and check again."""
+    placed = await env.submit(descs)
+    assert env.model.err_cause == cause, "model gives %s, the case wants %s" % (
+        model.CAUSE_NAMES.get(env.model.err_cause, env.model.err_cause), model.CAUSE_NAMES.get(cause, cause))
+    assert env.model.err_addr == env.ring.address(placed[failing]), "model stops at another descriptor"
+    await env.wait_irq(timeout)
+    env.expect(env.ram.write_if.outstanding == 0, "stop reported with %d write responses still to come" %
+               env.ram.write_if.outstanding)
+    await env.wait_status(lambda s: s & model.STATUS_STOPPED, 20000, "stop")
+    await env.check_registers(BUILD_REGISTERS)
+    await env.clear_irq(model.IRQ_ERROR)
+    await env.abort()
+    await env.wait_irq(20000)
+    await env.wait_status(lambda s: not s & (model.STATUS_ABORT_BUSY | model.STATUS_STOPPED), 20000, "abort")
+    await env.check_registers(BUILD_REGISTERS)
+    await env.clear_irq(model.IRQ_ABORT)
+    env.clear_errors()

@@ -292,3 +292,22 @@ async def write_error_before_capacity(dut):
                           "capacity %d of %d words" % (seed, latency, boundary, capacity, total))
     env.write_latency = vmd_env.WRITE_LATENCY
     await env.finish()
+
+
+@cocotb.test()
+async def write_error_on_last_beat(dut):
+    """A clean build whose last list beat alone gets an error response stops with AXI_WRITE and holds no built
+    list, at short and long write latencies. The builder's done and the error report can meet in one cycle."""
+    env, case = await make_case(dut, WRITE_ATOMS, WRITE_GRID, WRITE_CUTOFF)
+    total = int(sum(2 + n for _, n in case.lists))
+    last_beat = (total - 1) // WORDS_PER_BEAT
+    for seed, latency in zip(SEEDS, ((2, 40), (50, 200), (100, 100))):
+        reseed(env, seed)
+        env.write_latency = latency
+        buffers = case.inputs()
+        low = buffers.list + image.BEAT_BYTES * last_beat
+        env.inject_write_error(low, low + image.BEAT_BYTES, vmd_env.RESP_SLVERR)
+        await case.expect(buffers, model.CAUSE_AXI_WRITE, "seed %d, write latency %s, error on the last beat %d"
+                          % (seed, latency, last_beat))
+    env.write_latency = vmd_env.WRITE_LATENCY
+    await env.finish()

@@ -827,7 +827,8 @@ HEADER_CLASS       = 3
 WORD_CLASS_LSB     = 14
 WORD_ATOM_MASK     = 0x3FFF
 BUILD_RATE_TARGET  = 0.70
-FILTER_DELTA_STEPS = 7
+FILTER_DELTA_STEPS = 11
+FILTER_DELTA_UNITS = 5
 GRID_SIZE_MASK     = 0x7F
 GRID_HOME_MASK     = 0x3F
 GRID_NAMES         = ("GRID_SIZE", "GRID_CTRL", "HOME_LO", "HOME_HI", "LIST_CUTOFF2")
@@ -1188,10 +1189,10 @@ def check_pairs(layout, nlist, list_cutoff2, delta_nm):
 
 
 def filter_delta_nm(system, list_cutoff2):
-    """The specification's bound delta of the filter for the box, 7 x 2^(16 - sh) in 2^-24 nm, in nm."""
+    """The specification's bound delta of the filter for the box, 11 x 2^(15 - sh) + 5 in 2^-24 nm, in nm."""
     box6 = tuple(system.box_reg) + tuple(v & 0xFFFFFFFF for v in system.tilt_reg)
     shift = listbuild.filter_setup(box6, list_cutoff2).sh
-    return FILTER_DELTA_STEPS * 2.0 ** (16 - shift) * tables.LENGTH_UNIT
+    return (FILTER_DELTA_STEPS * 2.0 ** (15 - shift) + FILTER_DELTA_UNITS) * tables.LENGTH_UNIT
 
 
 async def run_build(env, descs, timeout):

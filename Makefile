@@ -226,7 +226,8 @@ synth_platform_check = $(if $(wildcard $(SYNTH_PLATFORM)/config.mk),,\
 
 # Units of vmd_top, the parameters of each build and those each unit takes
 SYNTH_UNITS := vmd_regs vmd_desc_engine vmd_dma vmd_list_streamer vmd_gather_sched \
-               vmd_atom_store vmd_force_pipe vmd_scatter vmd_reduce vmd_halo_import
+               vmd_atom_store vmd_force_pipe vmd_scatter vmd_reduce vmd_halo_import \
+               vmd_list_builder
 
 SYNTH_PARAMS_small := NUM_PIPES=4 NUM_BANKS=8 MAX_ATOMS=4096
 SYNTH_PARAMS_large := NUM_PIPES=16 NUM_BANKS=32 MAX_ATOMS=16384
@@ -241,6 +242,7 @@ UNIT_PARAMS_vmd_force_pipe    :=
 UNIT_PARAMS_vmd_scatter       := NUM_PIPES NUM_BANKS
 UNIT_PARAMS_vmd_reduce        := NUM_PIPES
 UNIT_PARAMS_vmd_halo_import   :=
+UNIT_PARAMS_vmd_list_builder  := NUM_BANKS MAX_ATOMS
 
 unit_build  = $(word 1,$(subst -, ,$(1)))
 unit_module = $(word 2,$(subst -, ,$(1)))
@@ -297,7 +299,7 @@ $(addprefix synth-run-,$(SYNTH_UNIT_NAMES)): synth-run-%:
 PNR_DIR       := $(BUILD_DIR)/pnr
 PNR_UNITS     := vmd_force_pipe vmd_list_streamer vmd_scatter vmd_dma vmd_atom_store \
                  vmd_desc_engine vmd_gather_sched large-vmd_gather_sched vmd_regs vmd_reduce \
-                 vmd_halo_import
+                 vmd_halo_import vmd_list_builder
 PNR_JOBS      ?= 2
 
 # Budget of one proof, for a unit with kept modules that of each module

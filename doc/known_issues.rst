@@ -25,12 +25,13 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          the pops of the same cycle                      does not change any result
    K7    one-entry lists issue at about 8 cycles per     no target covers it, and water-box lists are about 100 entries
          list                                            long
-   K14   the builds meet the clock by 125 ps (small)     the latest paths of both builds by the ideal-clock report are
-         and 9 ps (large) by the synthesis estimate      Horner product stages of the kernel lanes and the signed term
-                                                         stage of the triclinic geometry, each with one 16x16 partial
-                                                         product or one 32-bit add, the limit the plan allows. The unit
-                                                         layout of the force pipeline has 359 ps of setup slack at the
-                                                         slow corner
+   K14   the builds meet the clock by 2 ps (small) and   by the synthesis estimate of ``make synth``. The latest path of the
+         82 ps (large) by the synthesis estimate         small build is the signed-term stage of the triclinic geometry
+                                                         and that of the large build runs from the DMA's descriptor buffer
+                                                         into the engine's fetch, each within the one-add rule. The list
+                                                         builder alone estimates 3 ps on the filter's threshold setup. The
+                                                         unit layouts have at least 293 ps of setup slack at the slow
+                                                         corner
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
                                                          it
@@ -48,8 +49,8 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K19   no checker asserts the box values of a run      the run-set checker covers the table top and floor only. The
          register set                                    sampled box and off-diagonal values are checked by the
                                                          descriptor engine's unit tests
-   K20   on-chip neighbor lists, charge spreading and    later work of the requirements, built one feature at a time after
-         per-group accumulators are not built            halo export and import
+   K20   charge spreading and per-group accumulators     later work of the requirements, built one feature at a time after
+         are not built                                   on-chip neighbor lists
    K22   accumulators after an error stop are not        the ring stays stopped until an abort, which clears them, so the
          visible to firmware                             specification's rule that an import keeps exactly the records
                                                          before its failing position, and that a refused export clears
@@ -62,7 +63,26 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K24   the model marks an overflow bit as unknown      the model treats all adds since the last clear as unordered, so a
          once an import can have brought a wrapped sum   bit that is certainly set can become unknown, and tests compare
          back into range                                 only the bits the model knows. No water-box case overflows
-   K25   the engine's run-start state moves to the       found by reading the RTL. Every error raised during a run start
-         error wait with ``run_valid`` still high when   is taken at once, so no test reaches the path, and a start
-         an error is not taken at once                   handshake there would hand over a run the engine does not record
+   K27   the list buffers of the list builder are flop   a list buffer takes up to 32 words a cycle at any word offset and
+         arrays, not RAMs behind the wrappers            gives a whole beat a cycle, which a RAM of word width cannot do.
+                                                         They are held in columns, as the j FIFOs are, and synthesis maps
+                                                         them to flops
+   K28   the list builder's 16-beat output buffer uses   the 1R1W wrapper tiles 16 x 512 bits onto eight 64 x 64 register
+         eight register-file macros a quarter full       files, the smallest macro that takes a whole beat a cycle
+   K29   the walker takes one range item a cycle and     cells of one to four atoms and home cells with few atoms lose lane
+         about 85 cycles to load a home cell's range     slots, up to 1.4 times the model's chunk count on sparse grids. The
+         table, and the i record read rides only on      water box is not affected (75.2% of lane slots in the large build
+         the atom's last chunk                           against 70%), and about half the atoms spend a cycle on their
+                                                         record read
+   K30   merged builder write jobs rely on the packer    the DMA adds a builder job to the bursts of the one before it, which
+         giving them back to back in address order       is correct only for consecutive addresses. The packer always does,
+                                                         and the DMA's checker asserts it, but the write path itself does
+                                                         not check it
+   K31   the BUILD_LIST top-level decomposition on the   every region's window spans the whole four-cell grid, so every
+         reduced box duplicates no cell                  region holds all 768 atoms. Duplicated cells are tested by the
+                                                         full-box split of the large build in ``make test-full`` only
+   K32   the gate-level case does not run BUILD_LIST     ``make gates`` runs a short step of loads, one RUN_PAIRS and a
+                                                         store, so the list builder's netlist is checked only for known
+                                                         control outputs from reset. Its routed netlist is proved equal to
+                                                         its RTL
    ====  ==============================================  ================================================================

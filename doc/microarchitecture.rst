@@ -23,7 +23,10 @@ scatter unit adds both into banked accumulators. The reduction unit collects
 the pipelines' energy and virial sums for STORE_FORCES. For halo exchange,
 EXPORT_FORCES reuses the store path on a range of atoms, and the halo import
 unit pairs index words with force records and feeds them to the scatter unit
-as one more source of accumulator updates (section 12).
+as one more source of accumulator updates (section 12). BUILD_LIST runs the
+list builder alone, which reads a cell table, filters the candidate pairs of
+every home atom through its own read port of the atom store and writes the
+half neighbor list to memory through the DMA (section 13).
 
 Shared widths and fields are localparams in ``vmd_defs.vh``. Arrays of per-pipe
 or per-bank signals are flattened, element k at bits ``k*W +: W``.
@@ -49,6 +52,7 @@ The units and their modules are given in the following table.
    scatter and accumulation     ``vmd_scatter``, ``vmd_accum_bank``                              crossbar, queues, read-modify-write, store
    halo import                  ``vmd_halo_import``                                              index and record reads, in-order checks, adds
    energy and virial reduction  ``vmd_reduce``                                                   totals and trailer
+   list builder                 ``vmd_list_builder``                                             walker, filter lanes, packer, write jobs
    primitives                   ``vmd_ram_1rw``, ``vmd_ram_1r1w``, ``vmd_fifo``, ``vmd_rr_arb``  RAM wrappers, FIFO, arbiter
    ===========================  ===============================================================  =============================================
 
@@ -66,7 +70,7 @@ in the following table.
    ``vmd_desc_engine_fetch``   ring fetch, decode and checks, descriptor queue
    ``vmd_desc_engine_seq``     descriptor order, fences, error stop, drain, abort, clear sweep
    ``vmd_desc_engine_runs``    list cursor, list jobs and their tags, runs in flight
-   ``vmd_desc_engine_jobs``    load and store jobs, load-valid flags, ``ATOM_COUNT``
+   ``vmd_desc_engine_jobs``    jobs, load-valid flags, built list, ``ATOM_COUNT``
    ``vmd_desc_engine_runset``  run register sets
    ``vmd_desc_engine_errmap``  failing descriptor and rank of an error report
    ==========================  =================================================================
@@ -179,21 +183,24 @@ The clients are given in the following table, with their client codes for
 
 .. table:: DMA clients
 
-   ====  ============  ===========================  =================================================
-   Code  Client        Request                      Delivery
-   ====  ============  ===========================  =================================================
-   0     descriptors   ``dfetch_req_*``, beats      ``desc_valid/ready/data``, whole beats
-   1     list          ``list_req_*``, beats, tag   ``list_valid/ready/data``, whole beats
-   2     atoms         ``aload_req_*``, atom count  ``atom_wr_*`` to the atom store, ``aload_done``
-   3     table         ``tload_req_*``, slot        ``table_wr_*`` broadcast, ``tload_done``
-   4     types         ``yload_req_*``, ntypes      ``type_wr_*`` broadcast, ``yload_done``
-   5     store         ``store_req_*``, beats       ``sdata_*`` from the scatter unit, ``store_done``
-   5     import index  ``hidx_req_*``, beats        ``hidx_valid/ready/data/err``, whole beats
-   6     records       ``hrec_req_*``, beats        ``hrec_valid/ready/data/err``, whole beats
-   ====  ============  ===========================  =================================================
+   ====  =============  ===========================  =================================================
+   Code  Client         Request                      Delivery
+   ====  =============  ===========================  =================================================
+   0     descriptors    ``dfetch_req_*``, beats      ``desc_valid/ready/data``, whole beats
+   1     list           ``list_req_*``, beats, tag   ``list_valid/ready/data``, whole beats
+   2     atoms          ``aload_req_*``, atom count  ``atom_wr_*`` to the atom store, ``aload_done``
+   3     table          ``tload_req_*``, slot        ``table_wr_*`` broadcast, ``tload_done``
+   4     types          ``yload_req_*``, ntypes      ``type_wr_*`` broadcast, ``yload_done``
+   5     store          ``store_req_*``, beats       ``sdata_*`` from the scatter unit, ``store_done``
+   5     builder write  ``bwr_req_*``, beats         ``bwr_data_*`` from the list builder
+   5     import index   ``hidx_req_*``, beats        ``hidx_valid/ready/data/err``, whole beats
+   6     records        ``hrec_req_*``, beats        ``hrec_valid/ready/data/err``, whole beats
+   7     builder read   ``brd_req_*``, beats         ``brd_valid/ready/data/err``, whole beats
+   ====  =============  ===========================  =================================================
 
-Code 5 names the store in ``dma_err_client`` and the index stream inside the
-read path. The two never meet, because the import streams report no errors on
+Code 5 names every write in ``dma_err_client``, of the store and of the list
+builder alike, and the index stream inside the read path. The two never meet,
+because the import streams and the builder's read stream report no errors on
 ``dma_err_*``.
 
 Beats of one client are delivered in request order. Jobs are split into reads
@@ -201,7 +208,8 @@ of up to 16 beats that end on 1 KB boundaries. A read takes one of 16 landing
 slots of 16 beats in a 256 x 512 1R1W landing RAM, and ARID is the slot number.
 The landing RAM is read at one beat per cycle. List reads may use every free
 slot. Descriptor, table, type, atom and import index reads are limited to four
-slots each, and import record reads to 14 (section 12.2).
+slots each, import record reads to 14 (section 12.2) and builder reads to 15,
+which leaves one for descriptor prefetch.
 
 ``atom_wr_valid`` writes up to four records (``atom_wr_mask``) of one beat,
 ``atom_wr_index`` being the index of the first, a multiple of four.
@@ -366,6 +374,13 @@ banks in one cycle. A granted read addresses the bank in the grant cycle, the
 RAM returns the record the next cycle, and a registered crossbar delivers it on
 ``pipe_rec[p]`` one cycle after that. A load write and a gather never occur in
 the same cycle.
+
+The list builder reads the banks through a port of its own. Bank b is read
+for the builder when ``bld_rd_valid[b]`` is high, at ``bld_rd_row[b]``, and its
+raw position fields appear on ``bank_pos`` in the next cycle, without the
+crossbar. Builder reads never meet a gather or a load write, because a build
+runs alone, and the checker asserts it. Should they meet, the write wins and
+then the builder.
 
 8. Force pipeline
 =================
@@ -574,8 +589,19 @@ build has a quarter of the pipeline and bank memories.
    electrostatic slots  1,024 x 256  1RW      4 ``fakeram7_256x256``                       16         64
    type table           2,080 x 64   1RW      2 ``fakeram7_2048x39``, 32 rows in flops     16         32
    landing RAM          256 x 512    1R1W     16 ``fakeregfile_128x64``, 2 deep, 8 wide    1          16
-   import index buffer  32 x 512     1R1W     8 ``fakeregfile_64x64``, half used              1          8
+   import index buffer  32 x 512     1R1W     8 ``fakeregfile_64x64``, half used           1          8
+   cell RAM             256 x 512    1R1W     16 ``fakeregfile_128x64``, 2 deep, 8 wide    1          16
+   range tables         128 x 29     1R1W     none, in flops                               1          0
+   list buffer          256 x 16     none     none, in flops                               2          0
+   list output buffer   16 x 512     1R1W     8 ``fakeregfile_64x64``, a quarter used      1          8
    ===================  ===========  =======  ===========================================  =========  ======
+
+The cell RAM holds the 4,096 cell entries of 32 bits as 16 entries per row,
+one landed beat each, and is read one row per cycle. The list builder's
+memories are the same in both builds, except that a list buffer has 32
+columns of 8 words in the large build and 8 columns of 32 words in the small.
+The list buffers are flop arrays inside the packer, not RAM wrapper instances
+(section 13.5).
 
 11.2 Read data
 --------------
@@ -602,6 +628,10 @@ Each unit takes the word in that cycle, as given in the following table.
    accumulator bank  accumulator bank  base register of stage B, also the store read-out
    DMA               landing RAM       client buffer or loader register of the beat's client
    halo import       index buffer      two-entry stage ahead of the word stage
+   list builder      cell RAM          entry register of the loader or the exclusion jobs
+   list builder      range tables      range item FIFO
+   list builder      atom bank         difference registers of every lane, next-i register
+   list builder      output buffer     two-entry stage ahead of the write port
    ================  ================  =====================================================
 
 The DMA reads a landing beat only when its client can take it in the next
@@ -724,3 +754,382 @@ and the import unit, the DMA and the scatter unit drop their import state on
 ``drain``. An abort in mid-import drains the same way and then clears the
 accumulators with the sweep. ``imp_start`` is never raised while ``drain`` is
 high. Reset clears every control flop of the import unit.
+
+13. List builder
+================
+
+BUILD_LIST is executed by ``vmd_list_builder`` while no other descriptor runs.
+The walker reads the cell table and the exclusion rows through the DMA, forms
+the candidate ranges of each i atom in the order of interface section 8.5 and
+reads up to ``NUM_BANKS`` candidates per cycle from the atom store. The filter
+lanes test each candidate against its i atom with the arithmetic of interface
+section 7.7, and the packer turns the passed lanes into lists and writes them
+through the DMA. The sub-modules are given in the following table.
+
+.. table:: List builder sub-modules
+
+   ===========================  ============================================================
+   Module                       Contents
+   ===========================  ============================================================
+   ``vmd_list_builder``         walker, filter and packer, count of chunks in the filter
+   ``vmd_list_builder_walk``    job sampling, grid setup, read jobs, landed beats
+   ``vmd_list_builder_cells``   cell RAM, table checks, exclusion entries, range tables
+   ``vmd_list_builder_chunks``  range items, chunk plan, credits, atom store reads
+   ``vmd_list_builder_filter``  box setup, i position, lanes, valid and tag delay
+   ``vmd_list_builder_lane``    distance test of one lane
+   ``vmd_list_builder_pack``    chunk and row queues, classes, compaction, list buffers
+   ``vmd_list_builder_excl``    exclusion row checks and class match
+   ``vmd_list_builder_out``     beat assembly, output buffer, write jobs
+   ===========================  ============================================================
+
+13.1 Chunks, credits and rows
+-----------------------------
+
+The walker issues at most one chunk per cycle. A chunk holds up to
+``NUM_BANKS`` candidates of one i atom, and candidate atom a always sits in
+lane ``a mod NUM_BANKS``, so lane b is fed by bank b and the builder needs no
+record crossbar. The bank reads (``bld_rd_valid``, ``bld_rd_row``) go out one
+cycle before the chunk (``ck_*``), so the chunk meets the records on
+``bank_pos``. The filter passes every chunk on after exactly ``FILT_LAT``
+cycles and never stalls, and the packer takes it into its chunk queue. The
+chunk tag (``ck_tag``, ``LB_TAG_W`` bits) travels unchanged with it. Its fields
+are given in the following table.
+
+.. table:: Chunk tag
+
+   =======  ======================  ==============================================
+   Field    Position                Meaning
+   =======  ======================  ==============================================
+   i        ``LB_TAG_I_LSB``        i atom, zero in the end chunk
+   first    ``LB_TAG_FIRST_BIT``    first candidate chunk of the i atom
+   last     ``LB_TAG_LAST_BIT``     last chunk of the i atom
+   end      ``LB_TAG_END_BIT``      end of the walk, no candidates
+   a_start  ``LB_TAG_A_START_LSB``  first atom of range A
+   a_len    ``LB_TAG_A_LEN_LSB``    candidates of range A, 0 to ``NUM_BANKS``
+   b_start  ``LB_TAG_B_START_LSB``  first atom of range B
+   b_len    ``LB_TAG_B_LEN_LSB``    candidates of range B, 0 when A fills the chunk
+   =======  ======================  ==============================================
+
+The candidates of a chunk are range A and then range B, each in increasing
+atom order. A chunk may also carry the record read of the next i atom
+(``ck_ipos_load``, ``ck_ipos_bank``) in a bank that none of its candidates
+uses. A chunk with that read and no lanes is a record read of its own cycle.
+``ck_i_first`` repeats the first bit for the filter. Every i atom has a chunk
+with the first bit and one with the last bit, which may be the same chunk and
+may hold no candidate, so the packer sees every i atom.
+
+The walker holds ``LB_CREDITS`` credits. Every chunk it issues takes one, the
+end chunk and the record reads of their own cycle included, and the packer
+returns one on ``credit_return`` as it pops a chunk from its queue. The queue
+holds ``LB_CREDITS`` chunks, so the filter output, which has no backpressure,
+never meets a full queue. The credits are all back after the end chunk has
+been popped, and a drain sets them back to ``LB_CREDITS``.
+
+With ``excl`` set, the walker passes the exclusion row beats to the packer on
+``row_*``, one beat per i atom in walk order, with the beat's read error on
+``row_err``. It issues the first chunk of i atom k only after row k has been
+accepted, counted by a row credit, and the packer takes the row from its
+two-beat row queue together with that chunk. A cell table failure reaches the
+packer on ``walk_err_valid`` before any chunk is issued.
+
+13.2 Cell table and range tables
+--------------------------------
+
+At ``start`` the walker samples the job, the build registers and
+``ATOM_COUNT``, and forms ``nx ny``, the cell count and the index of the first
+home cell in three setup cycles, with at most one product on a path in each.
+It then asks for the cell table as one read job of ``ceil(nx ny nz / 16)``
+beats. Each landed beat is written into one row of the cell RAM, 16 entries
+wide, and checked in the next cycle. A beat with a read error fails with
+AXI_READ, and otherwise a beat fails with INDEX when one of its entries inside
+the grid has ``first + count > ATOM_COUNT`` in 17 bits. The first failing beat
+raises ``walk_err_valid``. The walker then takes and drops the beats of every
+job already accepted and goes idle.
+
+With ``excl`` set, the home cells are visited in walk order as soon as the beat
+that holds their entry has passed its check, through the cell RAM read port in
+cycles that the loader leaves free. Each non-empty home cell gives one read
+job of ``count`` beats at ``excl + 64 first``. The low half of that address is
+added in one cycle and its carry goes into the upper half in the next. The
+first row jobs therefore go out while the table still lands, and one job is
+offered at a time. Row beats land behind the table beats and are passed to the
+packer only once the whole table has passed its checks.
+
+Once the table has passed, the loader builds the range table of each home cell
+that holds atoms. It sends one cell slot per cycle: the own cell alone first,
+then, if it holds atoms, the cells dx = 1 to R of row 0 and the other rows in
+the order of interface section 8.5, with a marker slot after every row. For
+R = 2 a cell takes 76 slots. Each slot goes through four registered stages:
+
+1. Wrap. A periodic axis adds or subtracts its cell count once, which is
+   enough because it has at least 2R + 1 cells, and a cell beyond an open axis
+   is marked absent.
+2. The products ``y nx`` and ``z nx ny``.
+3. The cell index and the cell RAM read.
+4. The entry (first atom and count).
+
+A merge stage then joins a non-empty cell to the open range when its first
+atom equals the range's end, and writes a range (first atom and length) at
+every break and every marker, so one range is written per cycle. Range 0 is
+the own cell with the cells of row 0 that join it. A home cell without atoms
+is skipped. The range RAM holds two tables of 64 ranges, and a cell has at
+most 3 + 12 x 5 = 63. Beside each table are registers with the own cell's
+first atom and count and the table's length. The loader fills one table while
+the walk reads the other, and a table is released when the last i atom of its
+cell has read it.
+
+13.3 Chunk issue
+----------------
+
+The feeder reads the whole range table of the cell once for every i atom, one
+range per cycle, into a four-entry range item FIFO. Range 0 becomes the own
+range, from atom i + 1 to the end of range 0. It is dropped when it is empty,
+unless it is the atom's only range, so every i atom sends at least one item.
+When the loader has finished the last home cell and no table waits, the feeder
+sends the end item.
+
+The current range and the next range are held in registers that refill from
+the item FIFO in order. In each cycle with a credit the walker plans one chunk
+from them:
+
+1. Range A takes the next ``min(NUM_BANKS, left)`` candidates of the current
+   range.
+2. The lanes that A leaves idle are the banks from the bank after A's last
+   atom on. When the current range is not the atom's last, the next range
+   starts in one of these banks at an offset o from A's end, and range B
+   takes up to ``NUM_BANKS - a_len - o`` candidates of the next range from its
+   start. When B takes the whole next range, the next range is consumed with
+   the chunk.
+
+A chunk thus carries one range and, where their banks are free, the first
+candidates of the next range of the same i atom. A lane reads row
+``a div NUM_BANKS`` of its bank for candidate a, and an atom in a bank below
+the bank of its range's start lies one row further on. The lanes are gated by
+the issue, so the unreset range registers never reach the bank enables.
+
+The first chunk of an i atom waits until the atom's record has been read and,
+with ``excl`` set, until its row has reached the packer. The record read rides
+on the last chunk of the atom before when the next atom's first range is
+already at hand and the record's bank carries no candidate of that chunk.
+Otherwise it takes a cycle of its own, a chunk with no lanes. A bank that
+carries no candidate is always addressed with the record's row, so the ride
+decision only sets its enable. After the last i atom, or after the table for
+an empty home window, the walker issues the end chunk and goes idle.
+
+The plan is formed in one cycle from the current and next range registers,
+the item FIFO head and the credit count. The issue registers drive
+``bld_rd_valid`` and ``bld_rd_row``, and the chunk registers drive ``ck_*`` one
+cycle later. A drain clears both stages and withdraws the bank reads in the
+same cycle. The atom store read port is described in section 7.
+
+13.4 Filter
+-----------
+
+The filter samples the six box registers and ``LIST_CUTOFF2`` at ``start``.
+The setup registers then run freely from the samples, so each holds its final
+value ``SETUP_LAT`` (5) cycles after ``start`` until the next one. The bound
+checker asserts that no chunk enters earlier, and the first chunk of a build
+always follows the cell table read. The setup stages are given in the following
+table.
+
+.. table:: Filter setup stages
+
+   =====  =====================================================================
+   Stage  Work
+   =====  =====================================================================
+   1      samples of the registers
+   2      magnitudes (2^31 for an off-diagonal of -2^31) and signs
+   3      OR of the magnitudes, shared shift ``sh``, leading zeros of the cutoff
+   4      normalized 16-bit values, exponent ``2 sh - 8``, saturated left shift
+          of the cutoff, cutoff plus the rounding term for a right shift
+   5      threshold, and each lane's own copy of the normalized values and signs
+   =====  =====================================================================
+
+The left shift saturates to 2^32 - 1 when the cutoff's leading one would pass
+bit 31. For ``sh`` below 4 the threshold is shifted right, and the term
+``2^(8 - 2 sh) - 1`` added in stage 4 rounds it up.
+
+A chunk with ``in_ipos_load`` loads the bank output of lane ``in_ipos_bank``
+into the next-i register. The first chunk of the next atom moves it into the
+current-i register and uses it, while the loading chunk still uses the old
+position. The lanes' i position is selected by ``in_i_first`` alone, which
+keeps the valid gating off the path into the subtractors, and an idle cycle is
+masked at the output.
+
+Each lane has a fixed latency of ``FILT_LAT`` (9) cycles and no reset, and the
+valid bit, lane mask and tag are delayed beside the lanes. ``out_pass`` is the
+lane mask ANDed with the lane results. The lane stages are given in the
+following table.
+
+.. table:: Filter lane stages
+
+   =====  =====================================================================
+   Stage  Work
+   =====  =====================================================================
+   1      modular differences both ways, 16-bit magnitude and sign per axis
+   2      six product terms, each one 16x16 partial product shifted by 3
+   3      x0, y0 and z0 from one's complement terms, two carry-save rows, one add
+   4      compares with the half box along b, y and x shifted both ways
+   5      selection along b, compares with the half box along a, x shifted
+   6      selection along a, distances from x2, y1 and z0 saturated to 16 bits
+   7      three squares, each one 16x16 partial product shifted by 2
+   8      r2 from one carry-save row and one add
+   9      compare with the threshold
+   =====  =====================================================================
+
+A lane thus holds nine 16x16 partial products, six in stage 2 and three in
+stage 7, and no stage has more than one partial product or one 32-bit add on
+a path. The negate bits of the one's complement terms fill the free low bits
+of the two carry rows in stage 3. The compares of stages 4 and 5 test the
+signs of ``Hb - y0`` and ``y0 + Hb``, and of ``Ha - x1`` and ``x1 + Ha``, so
+a component exactly at the half box is not shifted. The x values along b add
+and subtract the magnitude of ``bx``, and its sign picks one.
+
+13.5 Packer
+-----------
+
+The chunk queue holds ``LB_CREDITS`` entries of pass mask and tag, and the row
+queue two row beats with their read error flags. A chunk is popped when the
+first stage advances and, if it is the first chunk of an i atom with ``excl``
+set, its row is at the head of the row queue. The pop returns the chunk's
+credit. The packer stages are given in the following table.
+
+.. table:: Packer stages
+
+   =====  =====================================================================
+   Stage  Work
+   =====  =====================================================================
+   1      chunk and row registers, slot p holding candidate p of A and then B
+          with the pass bit of its lane, row checks, a compare of every slot
+          with every row word
+   2      class of each slot from the lowest matching word of class 1 or 2,
+          count of failed slots up to each slot by doubling spans
+   3      compaction in ``log2(NUM_BANKS)`` levels, low shift bit first
+   4      append to the open list, close, capacity and counts
+   =====  =====================================================================
+
+The row checks rank a read error first, then a word of class 3, then a
+partner at or past ``ATOM_COUNT`` in a word of class 1 or 2, and only the first
+chunk of an i atom carries its row's cause on. Each compaction level moves a
+passed slot down by one bit of its shift. The shifts never decrease along the
+candidate order, so the order is kept and no two slots meet.
+
+Each of the two list buffers holds one list in ``NUM_BANKS`` columns of ``256
+/ NUM_BANKS`` rows of 16-bit words in flops, with the header word (class 3 and
+the i atom) and the count word in registers. Word w of a list sits in column
+``w mod NUM_BANKS``. Columns 0 and 1 start one row down, because words 0 and 1
+are the registers. Stage 4 writes all entries of a chunk in one cycle, rotated
+to the fill position, each column at most once. A list closes when it reaches
+256 entries or at the last chunk of its i atom, and a list without entries
+never closes. When a chunk takes the list past 256 entries, the first 256
+close it and the rest, at most ``NUM_BANKS - 1``, start the next list of the
+same i atom in row 0 of the other buffer. Stage 4 holds every stage while the
+buffers that a chunk's entries need are still closed.
+
+A closing list is checked against the capacity. The words of the lists before
+it, its two header words and its entries must not pass ``count``. The capacity
+left is held as a 10-bit low part, which takes the list's words, and a high
+part that only steps on a borrow, so that the compare and the update fit in
+the cycle behind the list length add. The pair count is held the same way. A
+list that does not fit is never marked closed and stops the build with
+LIST_FULL.
+
+Closed lists are copied out in the order they closed, one buffer row of up to
+``NUM_BANKS`` words per cycle, into a copy register for the beat side. Row 0
+takes the header and count words into its first two places. A buffer is free
+again when its last row has been loaded into the copy register.
+
+13.6 Output buffer and write jobs
+---------------------------------
+
+The beat side places the words of each copy at the fill position of a gather
+register, and a full beat is written into the 16-beat output buffer. The
+copy waits while the buffer is full. At the end of a build the flush writes
+the partial last beat and marks it, so that it goes out with the strobes of
+its words only.
+
+Write jobs are offered one at a time. A job covers every beat written and not
+yet in a job, at most 16, and continues at the end of the job before it,
+starting from the list address. The low half of the address is added at the
+accept and its carry goes into the upper half in the next cycle, in which no
+job is offered. The beats of accepted jobs are read ahead into a two-entry
+stage in front of ``bwr_data_*``. During a drain the stage keeps going,
+because the DMA needs every beat of a job it has taken, and the beats not yet
+in a job are dropped.
+
+The DMA takes the store's and the builder's write jobs on one write path, and
+the write data from the owner of the job accepted last. The owner changes only
+on an idle write path, and the two clients never have jobs at the same time.
+A builder job that follows a builder job is accepted while the open job still
+has beats to address and is joined to it, since the list is written back to
+back, so its bursts overlap the responses of the bursts before it. A short
+tail of a joined job is held while four or more bursts are outstanding,
+because a packer that hands over one beat at a time would otherwise hold every
+burst slot for a whole write latency with one beat each. Write errors of the
+builder's bursts are reported on ``dma_err_*`` as writes.
+
+13.7 Stops and drain
+--------------------
+
+The packer runs until its stage 4 takes the end chunk, a chunk whose row
+failed, or a list that does not fit, or until the walker reports a cell table
+failure. It then takes no more chunks, so the walker soon stops for lack of
+credits. The packer copies the lists closed before the stop, flushes the last
+partial beat, waits until every job has been offered and sent, and then waits
+for ``wr_idle``. Only then does it pulse ``done`` (end chunk) or ``err_valid``
+with the cause, so every write response of the build has arrived by then.
+
+The engine takes ``lb_err_valid`` as an error of the executing descriptor and
+drains at once. A write error response of a builder burst reaches the engine
+on ``dma_err_*`` as AXI_WRITE of the same descriptor and also drains at once,
+and the lists after it may be left unwritten. The builder reports its outcome
+only after ``wr_idle``, so a write error never arrives later than that
+outcome, and the error map takes the write error when both arrive in one
+cycle.
+
+On ``drain`` the walker and its chunk stages clear at once and the credits are
+reset. The filter has no drain, so the wrapper counts the chunks inside it and
+keeps ``idle`` low until they have left. The packer drops the chunks and rows
+it receives and empties its queues, stages and list buffers, and the beat side
+sends the rest of the accepted jobs' beats. ``idle`` is high when the walker
+and packer are idle and no chunk is in the filter, and the engine's drain also
+waits for it.
+
+13.8 Engine and registers
+-------------------------
+
+The fetch unit decodes BUILD_LIST with the checks of interface section 5.4.
+BUILD_LIST waits at the queue head for global idle, which includes the
+builder's ``idle``, and its grid is then checked in three registered stages.
+The first checks each axis and the reach and forms ``nx ny``, the second
+multiplies by ``nz``, and the third compares the cell count with 4,096. The
+descriptor is then refused with RANGE, or else with NOT_LOADED, or taken.
+Taking it clears the built list and pulses ``lb_start`` with the list address,
+capacity, cell and exclusion addresses and ``excl``, unless a drain starts in
+that cycle.
+
+After ``lb_done`` the jobs unit keeps the list address and the two counts,
+forms the list length ``2 nlists + npairs`` in words and then in beats, and
+sets the built list three cycles after ``lb_done``, when the job completes, so
+a RUN_PAIRS of the built list never reads half-updated values. A drain or a
+builder write error that comes before the built list is set stops these steps
+for good, and the build then leaves no built list. The packer's ``done``
+follows ``wr_idle`` by one cycle and the DMA reports a write error through two
+registers, so an error on the last list beat can arrive in the cycle of
+``lb_done`` itself. A RUN_PAIRS with ``built`` takes its two counts from the built list
+at its start, and the list cursor reads the kept address with the kept beat
+count. Without a built list it fails with NOT_LOADED at the head and reads
+nothing. The list cursor holds while a build runs, because a later run may
+read the list being written.
+
+An error that does not stop the engine at once waits for a run start in
+progress to finish. When such an error wins while the head run is being
+started, the sequencer records it and enters the error wait only after the
+start handshake. The hold covers every such error and not only the starting
+run's own list read error, because an error that moved the sequencer into the
+error wait during a start would leave ``run_valid`` high outside the start
+state, and the streamer could then take a run that the engine never counted.
+
+``vmd_regs`` holds the build registers of interface section 4.4 and drives
+them as full 32-bit values with their reserved bits zero. ``LIST_NLISTS``,
+``LIST_NPAIRS`` and ``LOADED`` bit 2 come from the engine's built list.

@@ -120,6 +120,54 @@ dodecahedron in 2 x 1 x 1, 2 x 2 x 1 and 4 x 1 x 1 regions. They require the
 owned forces to equal those of the whole box bit for bit, and the energies and
 virials of the regions to sum exactly to the whole box's.
 
+The bit-exact path also executes BUILD_LIST and RUN_PAIRS with ``built``
+(``build.py``). It reproduces the filter of interface section 7.7 on Python
+integers, the home cells, rows and merged ranges of section 8.5, the exclusion
+classes, the cut into lists of at most 256 entries and the stop order of
+section 9.2, and it writes the list words into its memory image, so a written
+list is compared byte for byte. It keeps the built list, its counts and
+``LOADED`` bit 2 as section 8.5 states. ``build.py`` also derives the bound
+delta from the filter constants, and it counts the chunks, lone record reads
+and table fill cycles of the walk under two issue policies: one range per
+chunk, and one range with the start of the next range in the idle lanes.
+
+The model's checks of BUILD_LIST are in ``dv/model/tests/test_build.py``, 97 of
+the 212 model checks. The filter is checked by hand for its constants, at the
+threshold and at the half box, and on 100,000 pairs in each of several
+orthorhombic, skewed and random boxes. There every pair closer than
+sqrt(``LIST_CUTOFF2``) - delta by the exact geometry must pass, the filtered
+distance may read long by at most delta, and the float64 nearest image must
+agree with the exact geometry within 3 units of 2^-24 nm. The walk is compared
+with a reference written from the rules, every pair of atoms within reach must
+be a candidate exactly once, and the built lists of the reduced and the
+4,096-atom water box, a dodecahedron and an octahedron must hold every pair
+within the list cutoff minus delta by float64 exactly once. Two regions split
+along x and then along y must give the pairs of the whole box. The other
+checks cover the exclusion classes, every stop cause at the first, a middle
+and the last position, the capacity met exactly, passed by one word and zero,
+a capacity 1 to 300 words past a failing write beat (AXI_WRITE), the decode,
+range and built-run checks, the built-list state, the list registers, and a
+RUN_PAIRS of the built list, whose forces, energy and virial must equal those
+of a RUN_PAIRS of the host's list.
+
+``make build-model`` counts the walk on the 4,096-atom water box with a 0.9 nm
+list cutoff and R = 2 (7 x 7 x 7 cells, 738 candidates per i atom), and it
+fails when a build reaches 70% of its lane slots with neither policy. The
+figures are given in the following table.
+
+.. table:: Lane slots of the walk on the water box
+
+   =====  =====  ===================  ===================  ======
+   Build  Lanes  One range per chunk  With the next range  Target
+   =====  =====  ===================  ===================  ======
+   large  32     70.1%                75.6%                >= 70%
+   small  8      90.5%                93.8%                >= 70%
+   =====  =====  ===================  ===================  ======
+
+The walker issues chunks with the next range, and the lane-slot cases of
+``list_builder_walk`` require its chunk count to equal the model's count of
+that walk.
+
 3. Test plan
 ============
 
@@ -132,33 +180,67 @@ specification.
 
 .. table:: Unit test modules
 
-   =================  =======================================================================
-   Module             Cases
-   =================  =======================================================================
-   ``prim_*``         FIFO, arbiter and RAM wrappers against Python, both RAM mappings
-   ``atom_store``     loads and gathers at both sizes, reset in mid-gather
-   ``regs``           reset values, access types, strobes, SLVERR, irq, counters, first cycle,
-                      off-diagonal box registers with every strobe pattern and their outputs
-   ``desc_engine``    every decode check and cause, ordering, fence, abort, sweep, rings,
-                      list read errors of runs read ahead, job numbers, off-diagonals
-                      sampled per run and held while the registers are rewritten
-   ``dma``            all clients under random latency, boundaries, rates, errors, drain
-   ``list_streamer``  dealing, straddling headers, long lists, errors, drain, rate
-   ``gather_sched``   exclusivity, credits, wait bound, list ends, drain bubbles, rate
-   ``force_pipe``     bit-exact pairs in every class and map, corners, saturation, wraps,
-                      skewed boxes
-   ``scatter``        random sums, one atom every cycle, collisions, overflow, store, sweep
-   ``reduce``         collections with carries, back to back, clear and reset in mid-run
-   ``halo_import``    counts around the beat and buffer sizes, duplicate atoms, ignored tails,
-                      bad index words and read errors at the first, a middle and the last
-                      position, drain and reset in mid-import, random jobs, index buffer
-                      bound, one add per cycle, 65,536 records
-   ``dma_import``     both import clients among random traffic, jobs of 1 to 33 beats at four
-                      offsets in a 1 KB block, one stream stalled while the other and
-                      descriptor reads flow, error beats flagged to the end of their burst
-                      with no DMA error, drain, 4,096 paired records at index and record
-                      latencies of 200 and 50 and the reverse
-   =================  =======================================================================
+   =============================  =======================================================================
+   Module                         Cases
+   =============================  =======================================================================
+   ``prim_*``                     FIFO, arbiter and RAM wrappers against Python, both RAM mappings
+   ``atom_store``                 loads and gathers at both sizes, reset in mid-gather
+   ``regs``                       reset values, access types, strobes, SLVERR, irq, counters, first cycle,
+                                  off-diagonal box registers with every strobe pattern and their outputs
+   ``desc_engine``                every decode check and cause, ordering, fence, abort, sweep, rings,
+                                  list read errors of runs read ahead, job numbers, off-diagonals
+                                  sampled per run and held while the registers are rewritten
+   ``dma``                        all clients under random latency, boundaries, rates, errors, drain
+   ``list_streamer``              dealing, straddling headers, long lists, errors, drain, rate
+   ``gather_sched``               exclusivity, credits, wait bound, list ends, drain bubbles, rate
+   ``force_pipe``                 bit-exact pairs in every class and map, corners, saturation, wraps,
+                                  skewed boxes
+   ``scatter``                    random sums, one atom every cycle, collisions, overflow, store, sweep
+   ``reduce``                     collections with carries, back to back, clear and reset in mid-run
+   ``halo_import``                counts around the beat and buffer sizes, duplicate atoms, ignored tails,
+                                  bad index words and read errors at the first, a middle and the last
+                                  position, drain and reset in mid-import, random jobs, index buffer
+                                  bound, one add per cycle, 65,536 records
+   ``dma_import``                 both import clients among random traffic, jobs of 1 to 33 beats at four
+                                  offsets in a 1 KB block, one stream stalled while the other and
+                                  descriptor reads flow, error beats flagged to the end of their burst
+                                  with no DMA error, drain, 4,096 paired records at index and record
+                                  latencies of 200 and 50 and the reverse
+   ``list_builder_filter``        random boxes of six kinds with gaps and i switches, every shift from 0
+                                  to 31, pairs at r2 of thr - 1, thr and thr + 1, shifts along b and a
+                                  both ways with negative off-diagonals, ties at the half box, saturated
+                                  distances, record loads on the chunk before a first chunk and in a
+                                  cycle of their own, reset in mid-stream and during setup, a chunk in
+                                  the first cycle after ``SETUP_LAT``
+   ``list_builder_filter_large``  random builds and one-chunk i atoms over 32 lanes, with the i record in
+                                  every bank
+   ``list_builder_walk``          idle after reset and a walk started in the first cycle after it, the
+                                  minimum periodic grids for R = 1 and 2, open axes, rows that wrap in x,
+                                  sparse and empty home cells and empty windows, cells out of order with
+                                  gaps and a halo block, cells of up to 40 atoms, INDEX and AXI_READ at
+                                  the first, a middle and the last entry and both in one table, row beats
+                                  with read errors, row jobs ahead of the end of a long table, a slow
+                                  packer holding ``LB_CREDITS`` chunks, drain and reset in mid-walk,
+                                  random grids and traffic, lane slots at water density
+   ``list_builder_walk_large``    both reaches with cells of several 32-atom chunks, random walks, lane
+                                  slots at water density, with 32 banks
+   ``list_builder_pack``          lists of 0 to 513 entries with the 256th entry anywhere in a chunk,
+                                  whole builds of the model's walk and filter, random streams, many short
+                                  lists, exclusion classes with a partner named twice and class-0 words,
+                                  every row error at the first, a middle and the last i atom, capacity
+                                  met exactly, short by one word, at a list split and zero, cell table
+                                  failures and an empty window, drain and reset in mid-list and mid-job,
+                                  one chunk per cycle
+   ``list_builder_pack_large``    the cases of ``list_builder_pack`` with 32 banks
+   ``dma_build``                  builder reads among import and list traffic, jobs of 1 to 33 beats at
+                                  four offsets in a 1 KB block, a stalled builder stream holding 15 slots
+                                  while descriptor reads flow, error beats flagged to the end of their
+                                  burst with no DMA error, builder and store writes in turn with partial
+                                  last beats, one write beat per cycle, back-to-back 16-beat jobs at
+                                  write latencies of 100 and 200, jobs at the packer's rate of five words
+                                  per cycle that never fill its 16-beat buffer, random write latency, a
+                                  write error, drain and reset
+   =============================  =======================================================================
 
 The ``halo_import`` bench serves both read streams with random latency and
 backpressure, takes adds with a random ``add_ready``, and compares every add
@@ -200,6 +282,73 @@ one before it is issued. The skewed box cases are given in the following table.
                                     noise on the set that no pair reads
    ===============================  ==========================================================
 
+The list builder's units are tested with benches of their own against the model
+of section 2. The filter bench drives chunks of pairs that the model chose for
+the condition under test, with their positions on the bank outputs, and
+compares every lane's pass bit, and its r2 in stage 8, with the model's filter.
+It also counts the shifts that its pairs reach. The walker bench serves the
+cell table and the exclusion rows with random latency and backpressure and
+stands for a packer with random credit returns and row readiness. It checks
+every read job, every row passed on and every chunk against the candidate
+ranges of each i atom, which it derives both from the walk rules in the test
+and from the model. The packer bench feeds chunks under the walker's rules,
+from the model's walk and filter or from random ranges and pass masks, serves
+the write client with random readiness and response latency, and compares the
+memory image byte for byte, the cause and both counts with the model's list
+packing. After a drain the image must be a prefix of the model's. The
+``dma_build`` bench adds both builder clients to the benches of ``dma`` and
+``dma_import`` and compares every delivered beat and the memory image with its
+requests. The rate case of ``list_builder_pack`` requires at least 0.95 chunks
+popped per cycle while one chunk is offered in every cycle.
+
+The bound checkers of the list builder are given in the following table.
+
+.. table:: List builder checkers
+
+   ================================  =========  ========================================================
+   Checker                           Bound to   Assertions
+   ================================  =========  ========================================================
+   ``vmd_list_builder_chk``          top level  strobed bytes inside the list area and whole words,
+                                                entries written equal to the lanes passed at ``done``
+                                                and at most those at a stop, builder reads only while no
+                                                run, load or import is active
+   ``vmd_list_builder_walk_chk``     walker     quiet in reset and drain, idle after a drain, read jobs
+                                                held and shaped, beats only of accepted jobs, rows
+                                                unchanged and only after the whole table, one table
+                                                error before any chunk, no chunk after a failure or the
+                                                end chunk
+   ``vmd_list_builder_chunks_chk``   chunks     each read followed by its chunk and only its banks, the
+                                                record bank free of candidates, lane count equal to the
+                                                range lengths, the end chunk alone, credits conserved,
+                                                the item FIFO never full
+   ``vmd_list_builder_filter_chk``   filter     known inputs, the record bank free of candidates, a
+                                                first chunk only after a load, no chunk before
+                                                ``SETUP_LAT``, the i position of every chunk, valid
+                                                and tag delayed by ``FILT_LAT``, passes only on valid
+                                                lanes
+   ``vmd_list_builder_lane_chk``     lane       no component both above and below the half box, with
+                                                covers of every shift direction
+   ``vmd_list_builder_pack_chk``     packer     quiet in reset, start only when idle, chunk queue within
+                                                the credits, each row ahead of its first chunk, open
+                                                list buffers, held requests and data, jobs back to back
+                                                from the list address within the capacity, only the last
+                                                beat partial, one outcome after every response, words
+                                                written equal to the counts and entries to the lanes
+                                                passed
+   ================================  =========  ========================================================
+
+The checkers of the neighboring units cover the builder's interfaces. The
+atom store checker asserts that a builder read meets no gather and no load
+write. The DMA checkers assert that builder reads run one job at a time with
+their errors flagged to the end of the burst and never reported, that the
+builder read client holds at most 15 slots, that store and builder write jobs
+never overlap and each data stream is taken only inside its own job, and that
+a joined write job continues at the end of the open one and a held tail is
+released below four bursts. The engine checker asserts that a build starts
+from global idle with aligned fields, runs alone and reports once, that the
+built list and its counts change only as interface section 8.5 states, and
+``a_run_recorded`` (section 4.1).
+
 3.2 Top-level tests
 -------------------
 
@@ -210,54 +359,79 @@ table.
 
 .. table:: Top-level test modules
 
-   =========================  ============================================================================
-   Module                     Cases
-   =========================  ============================================================================
-   ``top_regs``               reset values and an access in the first cycle after reset, access rules,
-                              a fence bit cleared in the cycle the FENCE sets it, counters cleared in
-                              every cycle of a busy stretch
-   ``top_ring``               ring wrap, doorbells while busy, high ring address, odd size, fence counts
-   ``top_store``              loads then STORE_FORCES clear=1 and FENCE irq=1, irq masking
-   ``top_step``               full step on a water box: bit-exact, zero sum, float64 accuracy, utilization
-   ``top_step_large``         the step on the large build
-   ``top_triclinic_step``     the step on a rhombic dodecahedron and on a truncated octahedron of water
-   ``top_triclinic``          pairs that take the b shift, the a shift or both in each direction, pairs
-                              on the half-box plane with odd register values, the skew at its limits in
-                              four sign patterns and every box register at its maximum, pairs at the
-                              cutoff and one below it across skewed faces, the box changed between
-                              back-to-back runs and rewritten while two runs are in flight, and the
-                              reset values, access and byte strobes of ``BOX_BX``, ``BOX_CX`` and
-                              ``BOX_CY``
-   ``top_triclinic_large``    the step on the rhombic dodecahedron on the large build
-   ``top_order``              bit-identical forces across list orderings, splits and backpressure seeds
-   ``top_overlap``            store between runs, registers rewritten per run, alternating i types
-   ``top_perf``               utilization and idle gaps of back-to-back runs
-   ``top_corners``            one bank, same j everywhere, boundary, exact cutoff, coincident atoms,
-                              empty and one-entry lists, accumulator overflow, scalar saturation
-   ``top_abort``              abort in the middle of a list then a step, abort then a new ring at once
-   ``top_errors``             every cause code with its address and interrupt, a list read error of the
-                              third of four back-to-back runs while the first still issues
-   ``top_reset``              reset alone in mid-run, mid-store and mid-load, doorbell in the sweep
-   ``top_random``             random rings on fixed seeds with reloads, stores, fences, varied lists and
-                              doorbells while busy, failing descriptors and aborts with recovery, every
-                              store, register and counter
-   ``top_macros``             RAMs tiled onto the macro models: loads, an abort in the middle of a list,
-                              then a step in two back-to-back runs, with backpressure on every channel
-   ``top_halo``               exports of one atom, of an odd count from an odd first, of the last atom
-                              and of ranges at the limit, with and without clear, each followed by a
-                              store, adjacent and back-to-back exports, RANGE one past the limit and for
-                              both wrapped ranges with nothing written or cleared, decode faults alone
-                              and combined, export write errors, imports of one record, of one atom at
-                              distances 1 to 6 flagged then clean and clean then flagged, into one
-                              bank, of overflow bits and of wrapping adds, INDEX and LIST_FORMAT at
-                              the first, a middle and the last position and a word of 0xFFFF, read
-                              errors on records and index list with atom 0 untouched, 4,096 records at
-                              index and record latencies of 200 and 50 and the reverse, the import rate,
-                              abort and reset in mid-import then a step, import and RUN_PAIRS back to
-                              back both ways with every j and record in bank 0
-   ``top_halo_decomp``        a reduced orthorhombic water box in two regions with halo export and import
-   ``top_halo_decomp_large``  a reduced rhombic dodecahedron in two regions on the large build
-   =========================  ============================================================================
+   ============================  ============================================================================
+   Module                        Cases
+   ============================  ============================================================================
+   ``top_regs``                  reset values and an access in the first cycle after reset, access rules,
+                                 a fence bit cleared in the cycle the FENCE sets it, counters cleared in
+                                 every cycle of a busy stretch
+   ``top_ring``                  ring wrap, doorbells while busy, high ring address, odd size, fence counts
+   ``top_store``                 loads then STORE_FORCES clear=1 and FENCE irq=1, irq masking
+   ``top_step``                  full step on a water box: bit-exact, zero sum, float64 accuracy, utilization
+   ``top_step_large``            the step on the large build
+   ``top_triclinic_step``        the step on a rhombic dodecahedron and on a truncated octahedron of water
+   ``top_triclinic``             pairs that take the b shift, the a shift or both in each direction, pairs
+                                 on the half-box plane with odd register values, the skew at its limits in
+                                 four sign patterns and every box register at its maximum, pairs at the
+                                 cutoff and one below it across skewed faces, the box changed between
+                                 back-to-back runs and rewritten while two runs are in flight, and the
+                                 reset values, access and byte strobes of ``BOX_BX``, ``BOX_CX`` and
+                                 ``BOX_CY``
+   ``top_triclinic_large``       the step on the rhombic dodecahedron on the large build
+   ``top_order``                 bit-identical forces across list orderings, splits and backpressure seeds
+   ``top_overlap``               store between runs, registers rewritten per run, alternating i types
+   ``top_perf``                  utilization and idle gaps of back-to-back runs
+   ``top_corners``               one bank, same j everywhere, boundary, exact cutoff, coincident atoms,
+                                 empty and one-entry lists, accumulator overflow, scalar saturation
+   ``top_abort``                 abort in the middle of a list then a step, abort then a new ring at once
+   ``top_errors``                every cause code with its address and interrupt, a list read error of the
+                                 third of four back-to-back runs while the first still issues
+   ``top_reset``                 reset alone in mid-run, mid-store and mid-load, doorbell in the sweep
+   ``top_random``                random rings on fixed seeds with reloads, stores, fences, varied lists and
+                                 doorbells while busy, failing descriptors and aborts with recovery, every
+                                 store, register and counter
+   ``top_macros``                RAMs tiled onto the macro models: loads, an abort in the middle of a list,
+                                 then a step in two back-to-back runs, with backpressure on every channel
+   ``top_halo``                  exports of one atom, of an odd count from an odd first, of the last atom and
+                                 of ranges at the limit, with and without clear, each followed by a store,
+                                 adjacent and back-to-back exports, RANGE one past the limit and for both
+                                 wrapped ranges with nothing written or cleared, decode faults alone and
+                                 combined, export write errors, NOT_LOADED for an export inside the
+                                 ``ATOM_COUNT`` of an atom load cut short by a read error and an abort,
+                                 imports of one record, of one atom at distances 1 to 6 flagged then clean
+                                 and clean then flagged, into one bank, of overflow bits and of wrapping
+                                 adds, INDEX and LIST_FORMAT at the first, a middle and the last position and
+                                 a word of 0xFFFF, read errors on records and index list with atom 0
+                                 untouched, 4,096 records at index and record latencies of 200 and 50 and the
+                                 reverse, the import rate, abort and reset in mid-import then a step, import
+                                 and RUN_PAIRS back to back both ways with every j and record in bank 0
+   ``top_halo_decomp``           a reduced orthorhombic water box in two regions with halo export and import
+   ``top_halo_decomp_large``     a reduced rhombic dodecahedron in two regions on the large build
+   ``top_build``                 the reduced water box built at a reach of 2 and of 1 on the minimum grid,
+                                 then run with ``built`` against a run of the host list, periodic and open
+                                 axes, empty cells and an empty home window, a dense cluster with lists over
+                                 256 entries, pairs at the list cutoff across every face of an orthorhombic
+                                 and a skewed box, exclusion partners in the own cell, in a halo cell, beyond
+                                 the cutoff and named twice, cells out of x-fastest order with a halo block
+                                 between home cells, capacity met exactly and passed by one word, abort and
+                                 reset in mid-build each followed by a clean step, grid registers written
+                                 during a build, the built-list state through abort, load and error stops,
+                                 RUN_PAIRS ``built`` with and without a list, and the grid registers' reset
+                                 values, access, byte strobes and RANGE checks at each boundary
+   ``top_build_errors``          decode faults and their ranking, INDEX and AXI_READ in the cell table, row
+                                 AXI_READ, LIST_FORMAT and INDEX, and LIST_FULL, each at the first, a middle
+                                 and the last i atom on three seeds, the first failing point of two faults,
+                                 a capacity 1 to 300 words past the start of a failing write region on three
+                                 seeds with their own write latencies, and an error on the last list beat
+                                 alone at three write latencies
+   ``top_build_decomp``          the reduced box in two regions along x and along y, each region building its
+                                 own list, with halo export and import
+   ``top_build_decomp_large``    the reduced box in two regions along x on the large build, and the full box
+                                 along x and along y in ``make test-full``
+   ``top_build_full``            the reduced box built and run with its rate and utilization printed, and the
+                                 4,096-atom box in both shapes in ``make test-full``
+   ``top_build_full_large``      the same on the large build
+   ============================  ============================================================================
 
 The skewed-box corner cases of ``top_triclinic`` use a few dozen atoms in
 boxes just over twice the 0.8 nm cutoff, so that pairs inside the cutoff reach
@@ -272,19 +446,36 @@ under the box of the run before, so that a run that took a stale box fails.
 
 The error cases of ``top_halo`` read every accumulator of the stopped block
 through the hierarchy before the abort clears it and compare it with the
-model. Import results are also compared with a sequential reading of the
-import rule written in the test itself, so that a fault of the model shows as
-a disagreement. The read-error cases, and one INDEX and one LIST_FORMAT word
-at each position and the word 0xFFFF, run at three latency settings (random 50
-to 200 cycles, fixed 4 cycles, and a slow index list with fast records), and
-each case must give the same cause and accumulators at all three. In
-``import_and_run_back_to_back`` the run's first list read must follow the last
-beat of every import read on ``m_axi``, and the reverse, while the scatter
-checker watches the depth of the bank 0 queue. ``import_rate`` imports 4,096
-records at a fixed read latency of 100 cycles without backpressure. From the
-cycle in which each position's index and record beats landed, it computes the
-finish of an import that adds one record per cycle whenever its data is there,
-and the fence interrupt must follow within 64 cycles of that finish.
+model. After an abort every accumulator is zero and the atoms are not loaded,
+so ``export_refused_not_loaded`` writes random forces and overflow bits into
+every accumulator row through the hierarchy, and into the model, before each
+refused export. The stopped block must then hold those rows unchanged and must
+have written nothing. Import results are also compared with a sequential
+reading of the import rule written in the test itself, so that a fault of the
+model shows as a disagreement. The read-error cases, and one INDEX and one
+LIST_FORMAT word at each position and the word 0xFFFF, run at three latency
+settings (random 50 to 200 cycles, fixed 4 cycles, and a slow index list with
+fast records), and each case must give the same cause and accumulators at all
+three. In ``import_and_run_back_to_back`` the run's first list read must
+follow the last beat of every import read on ``m_axi``, and the reverse, while
+the scatter checker watches the depth of the bank 0 queue. ``import_rate``
+imports 4,096 records at a fixed read latency of 100 cycles without
+backpressure. From the cycle in which each position's index and record beats
+landed, it computes the finish of an import that adds one record per cycle
+whenever its data is there, and the fence interrupt must follow within 64
+cycles of that finish.
+
+Every build case compares the list in memory with the model's byte for byte,
+with a canary pattern around the list region that must stay untouched, and
+reads ``LIST_NLISTS``, ``LIST_NPAIRS`` and ``LOADED`` against the model. The
+list read back is also checked for completeness independently of the model:
+every pair of the box within the list cutoff less the bound delta of the
+Interface Specification, section 7.7, found in float64, must be listed exactly
+once, and no pair twice. After an AXI_WRITE stop only the words from the
+failing beat on, which the specification leaves undefined, are skipped. A stop
+must be reported with no write response still due. ``write_error_on_last_beat``
+puts an error on the last list beat of a clean build, where the builder's done
+and the error report meet, and requires AXI_WRITE with no built list.
 
 ``top_halo_decomp`` runs the region plan of section 2 on one block without
 backpressure, each region's pass in a ring of its own that ends in a FENCE.
@@ -295,8 +486,12 @@ first stores must sum exactly to those of the whole box.
 
 The full 4,096-atom steps run as the cases named ``full_box`` of ``top_step``,
 ``top_step_large``, ``top_triclinic_step``, ``top_triclinic_large``,
-``top_halo_decomp`` and ``top_halo_decomp_large`` through ``make test-full``,
-which sets ``VMD_FULL_BOX=1``. They cover the orthorhombic box and both skewed
+``top_halo_decomp``, ``top_halo_decomp_large``, ``top_build_full``,
+``top_build_full_large`` and ``top_build_decomp_large`` through
+``make test-full``, which sets ``VMD_FULL_BOX=1``. The build cases build the
+orthorhombic box and the rhombic dodecahedron on each build, measure the lane
+slots of the build and the utilization of a run of the built list, and split
+the box in two regions along x and then along y on the large build. They cover the orthorhombic box and both skewed
 shapes on each build. The decomposition cases split the orthorhombic box and
 the rhombic dodecahedron into four regions (2 x 2 x 1) on each build, and
 first run the whole box on the block against the model. ``make test`` skips
@@ -306,21 +501,22 @@ these cases and runs reduced boxes of 768 atoms (orthorhombic) and 820 atoms
 4. Formal proofs
 ================
 
-SymbiYosys proves six properties of the gather scheduler, the accumulator
-bank, the descriptor engine and the scatter unit, the ones that simulation
-misses most easily. The scheduler is proved with 2 and 4 pipelines and 4
-banks, the smallest sizes at which several pipelines request one bank and one
-pipeline's entries request several banks. The accumulator bank has no size
-parameters and is proved at its real widths. The descriptor engine is proved
-at the small build (4 pipelines, 8 banks, 4,096 atoms), and the scatter unit
-with 2 pipelines and 2 banks and with 4 pipelines and 4 banks, at the real
-``CREDITS`` of 4 and queue depth of 6. Each harness in ``formal/`` wraps one
-module, states its environment as assumptions and each property as one
-expression per assertion. ``make formal`` runs every task with a time limit of
-``FORMAL_TIMEOUT`` seconds (900 by default), and a failed, undecided or
-timed-out proof fails it. Every property is also written as a concurrent
-assertion in the module's bound checker, so that every simulation checks it as
-well.
+SymbiYosys proves nine properties of the gather scheduler, the accumulator
+bank, the descriptor engine, the scatter unit and the list packer, the ones
+that simulation misses most easily. The scheduler is proved with 2 and 4
+pipelines and 4 banks, the smallest sizes at which several pipelines request
+one bank and one pipeline's entries request several banks. The accumulator bank
+has no size parameters and is proved at its real widths. The descriptor engine
+is proved at the small build (4 pipelines, 8 banks, 4,096 atoms) and its
+sequencer also alone, the scatter unit with 2 pipelines and 2 banks and with 4
+pipelines and 4 banks, at the real ``CREDITS`` of 4 and queue depth of 6, and
+the list packer with 4 banks at the full 32-bit capacity. Each harness in
+``formal/`` wraps one module, states its environment as assumptions and each
+property as one expression per assertion. ``make formal`` runs every task with
+a time limit of ``FORMAL_TIMEOUT`` seconds (900 by default), and a failed,
+undecided or timed-out proof fails it. Every property is also written as a
+concurrent assertion in the module's bound checker, so that every simulation
+checks it as well.
 
 4.1 Properties
 --------------
@@ -406,10 +602,37 @@ assertions that check them in simulation are given in the following table.
      - scatter: ``a_queue_no_overflow``, ``a_queue_bound``,
        ``a_waiting_bound``, ``a_idle_settled``, ``a_credit_owed``,
        ``a_credit_is_itot``, ``a_imp_uncontested``, ``a_imp_ready_taken``
+   * - No write past the capacity. With drains and resets in any cycle,
+       every write job of a build continues at the end of the jobs before it
+       from the list address and ends at or before the beat that holds the
+       last word of the capacity, and no strobed byte reaches the list
+       address plus twice the capacity.
+     - ``a_job_capacity``, ``a_strb_capacity``
+     - packer: ``a_req_addr``, ``a_req_capacity``, ``a_strb_capacity``;
+       top level: ``a_beat_below_capacity``, ``a_beat_above_base``
+   * - Listed entries written once. The chunk queue never refuses a chunk
+       under the walker's credits. A list model cuts the passed candidates of
+       each chunk, counted where it leaves the queue, into lists of at most
+       256 entries, closes one at each i atom's last chunk and stops at a
+       failing exclusion row or at the first list past the capacity. In every
+       cycle of a build its words equal the words sent under their strobes
+       plus the words held in the list buffers, the copy register and the
+       beat side, and at the outcome the words sent and both counts are the
+       model's.
+     - ``a_queue_room``, ``a_entries_held``, ``a_entries_written``
+     - packer: ``a_queue_room``, ``a_words_written``, ``a_pairs_passed``;
+       top level: ``a_done_pairs``, ``a_stop_pairs``
+   * - Recorded run starts. The engine hands a run over (``run_valid`` and
+       ``run_ready`` outside a drain) only in a start handshake that the
+       sequencer records, so the run's tag is in flight from the next cycle.
+       This holds for an error of any rank and hold arriving in any cycle.
+     - the assertion on ``run_valid`` and ``run_ready`` in the sequencer
+       harness, also in the engine harness
+     - descriptor engine: ``a_run_recorded``
 
-The bound is stated for the one-cycle allocation, in which a grant is taken
-in the cycle it is given. The same bound of ``NUM_PIPES - 1`` refusals is
-checked in simulation on both builds, where the longest wait measured by
+The grant bound is stated for the one-cycle allocation, in which a grant is
+taken in the cycle it is given. The same bound of ``NUM_PIPES - 1`` refusals
+is checked in simulation on both builds, where the longest wait measured by
 ``make sched-model`` on the water box is 10 cycles in the large build.
 
 The credit and bound proofs also prove the invariants they use as induction
@@ -426,39 +649,63 @@ exactly in the drain state, and a run start is held only while a run starts,
 while an error waits, or in the first drain cycle. The scatter proof uses
 per-bank hints on the queue flags, the credit and owed counts and the
 one-hot held banks, and a hint that a held import add is alone in the unit
-(the assertions named ``h_*``).
+(the assertions named ``h_*``). The sequencer proof uses the engine proof's
+hints on the drain output and the run start request.
+
+The packer proofs use hints on the beat pointers and their tallies, the
+stage in front of the write port, the list buffers and the copy row, the
+capacity left and the words in flight, and the entries proof also a shadow of
+the four packer stages and of the list model's state (the assertions named
+``h_*``). The entries proof counts words, not their values. The atom and class
+of each entry, its place in the beat, the header values and a build cut short
+by a drain are left to the unit tests.
+
+The run start property was added for a fault found by reading the sequencer.
+An error that does not stop the engine at once moved the sequencer into the
+error wait even in the cycle in which it raised ``run_valid`` for a run start,
+so ``run_valid`` could stay high outside the start state and the streamer could
+take a run that the engine never recorded. The sequencer now holds such an
+error until a run start in progress has finished. The fault cannot be reached
+from the block's ports. During a run start the only other run in flight is the
+older one, whose errors stop the engine at once, and the starting run's own
+list read error was already held until the start completed. A proof of the
+unfixed engine with every input free confirms this. The fix is therefore
+covered by the proof of the sequencer alone with the error map's outputs free,
+which failed in 4 steps on a copy carrying the old line.
 
 4.2 Results
 -----------
 
 The tasks, their engines and their results are given in the following table.
 Every proof is complete, none is bounded. The results and times are those of
-one ``make formal`` run of all fourteen tasks on the RTL with ``PIPE_LAT`` at
-44, in which the gather scheduler's quiet count follows the deeper pipeline.
-The times are the process times that SymbiYosys reports. The tasks ran eight
-at a time on a machine shared with other jobs, and the whole run took about
-7.5 minutes of wall-clock time.
+the ``make formal`` step of one clean-clone run of ``.ci/run`` on the RTL of
+release 1.3, all seventeen tasks eight at a time on a machine shared with
+layout and test jobs. The times are the process times that SymbiYosys
+reports.
 
 .. table:: Proof tasks
 
-   ===========================  ==========  ==================  =====================================  ========
-   Task                         Property    Engine              Result                                 Time (s)
-   ===========================  ==========  ==================  =====================================  ========
-   vmd_gather_sched grant_p2    1           abc pdr             proved                                 45
-   vmd_gather_sched grant_p4    1           abc pdr             proved                                 132
-   vmd_gather_sched credit_p2   2           smtbmc, Yices       proved, k-induction at depth 10        37
-   vmd_gather_sched credit_p4   2           smtbmc, Yices       proved, k-induction at depth 10        95
-   vmd_gather_sched bound_p2    4           smtbmc, Yices       proved, k-induction at depth 10        67
-   vmd_gather_sched bound_p4    4           smtbmc, Yices       proved, k-induction at depth 10        285
-   vmd_gather_sched cover_p2    all         smtbmc, Yices       all 11 covers reached, last in step 8  20
-   vmd_gather_sched cover_p4    all         smtbmc, Yices       all 13 covers reached, last in step 8  58
-   vmd_accum_bank prove         3           smtbmc, Yices       proved, k-induction at depth 6         75
-   vmd_accum_bank cover         3           smtbmc, Yices       all 16 covers reached, last in step 7  3
-   vmd_desc_engine prove        5           abc pdr             proved                                 7
-   vmd_scatter queue_b2         6           smtbmc, Yices       proved, k-induction at depth 8         2
-   vmd_scatter queue_b4         6           smtbmc, Yices       proved, k-induction at depth 8         5
-   vmd_scatter cover_b2         6           smtbmc, Yices       all 6 covers reached, last in step 12  2
-   ===========================  ==========  ==================  =====================================  ========
+   =================================  ==========  ==================  =====================================  ========
+   Task                               Property    Engine              Result                                 Time (s)
+   =================================  ==========  ==================  =====================================  ========
+   vmd_gather_sched grant_p2          1           abc pdr             proved                                 30
+   vmd_gather_sched grant_p4          1           abc pdr             proved                                 90
+   vmd_gather_sched credit_p2         2           smtbmc, Yices       proved, k-induction at depth 10        21
+   vmd_gather_sched credit_p4         2           smtbmc, Yices       proved, k-induction at depth 10        68
+   vmd_gather_sched bound_p2          4           smtbmc, Yices       proved, k-induction at depth 10        46
+   vmd_gather_sched bound_p4          4           smtbmc, Yices       proved, k-induction at depth 10        201
+   vmd_gather_sched cover_p2          all         smtbmc, Yices       all 11 covers reached, last in step 8  11
+   vmd_gather_sched cover_p4          all         smtbmc, Yices       all 13 covers reached, last in step 8  36
+   vmd_accum_bank prove               3           smtbmc, Yices       proved, k-induction at depth 6         57
+   vmd_accum_bank cover               3           smtbmc, Yices       all 16 covers reached, last in step 7  2
+   vmd_desc_engine prove              5, 9        abc pdr             proved                                 6
+   vmd_desc_engine seq                9           abc pdr             proved                                 1
+   vmd_scatter queue_b2               6           smtbmc, Yices       proved, k-induction at depth 8         1
+   vmd_scatter queue_b4               6           smtbmc, Yices       proved, k-induction at depth 8         3
+   vmd_scatter cover_b2               6           smtbmc, Yices       all 6 covers reached, last in step 12  1
+   vmd_list_builder_pack capacity_b4  7           smtbmc, Bitwuzla    proved, k-induction at depth 4         41
+   vmd_list_builder_pack entries_b4   8           smtbmc, Bitwuzla    proved, k-induction at depth 4         88
+   =================================  ==========  ==================  =====================================  ========
 
 The cover tasks show that the proofs are not vacuous. A bank refuses a grant,
 two banks are read in one cycle, all credits of a bank are taken while a
@@ -511,6 +758,12 @@ Descriptor engine:
 - Every other input is free, the descriptor data and the done, idle and error
   inputs of the neighboring units included.
 
+Descriptor engine sequencer:
+
+- Reset is asserted in the first cycle and may be asserted again at any time.
+- Every other input is free, the outputs of the error map included, so an
+  error of any rank, cause and hold can arrive in any cycle.
+
 Scatter unit:
 
 - Reset is asserted in the first cycle and may be asserted again at any time.
@@ -528,6 +781,28 @@ Scatter unit:
 - The store read-out and the sweep are left out, because they start only
   while the unit is idle, and the force data is not observed.
 
+List packer:
+
+- Reset is asserted in the first cycle and may be asserted again at any time,
+  and ``drain`` is free.
+- A build starts only while the packer is idle, never with a drain, at a
+  64-byte aligned list address (``a_start_idle`` of the packer checker,
+  ``a_lb_fields`` of the engine checker).
+- ``wr_idle`` is high only with no job offered and every beat of the accepted
+  jobs taken.
+- A chunk arrives only inside a build, before its end chunk and after no cell
+  table failure, and only with a credit of the walker (``a_credits``). The
+  first and last chunks of each i atom open and close it, the end chunk is
+  alone and empty, a chunk holds at most ``NUM_BANKS`` candidates in disjoint
+  lanes and passes none outside them, and with exclusions the first chunk of
+  an i atom follows its row (``a_row_first``, and the assertions of the
+  walker and chunk checkers).
+- Rows arrive only with exclusions, and a cell table failure only before any
+  chunk (``a_err_before_chunks``). The row data, pass bits, capacity and list
+  address are otherwise free.
+- The memories are mapped to flops and split by bit, so the entry values,
+  which no property reads, drop out of the proof.
+
 4.4 Not proved
 --------------
 
@@ -537,6 +812,10 @@ time an i entry waits for a credit or for room in the i-total FIFO is not
 bounded by a proof. Bubbles are sent only while ``drain`` is high, so the
 drain must last until ``sched_idle``, which the proof does not check. The
 large build is checked in simulation only.
+
+The list packer is proved with 4 banks only. The walker, the filter and the
+list builder as a whole are checked in simulation only, and the walker's chunk
+and row rules that the packer proofs assume are asserted only there.
 
 The engine proof ends at the engine's ports. That the import unit offers adds
 only while the engine's import runs, which joins that proof to the assumption
@@ -827,14 +1106,15 @@ picoseconds and times in minutes, synthesis included.
    vmd_force_pipe          small build  166,822  10      359.0     22.9     1306.7    13.6     0      13.4     pass
    vmd_list_streamer       small build  135,069  0       554.0     21.5     1265.4    14.2     0      11.1     pass
    vmd_scatter             4 banks      58,740   48      716.1     32.6     1261.9    20.6     0      4.9      pass
-   vmd_dma                 small build  55,461   16      1023.5    29.2     1314.7    1.5      0      4.9      pass
-   vmd_atom_store          small build  12,673   16      1422.9    21.6     1686.2    22.0     0      3.5      pass
-   vmd_desc_engine         small build  23,355   0       278.2     18.3     1150.7    16.1     0      2.7      pass
+   vmd_dma                 small build  65,111   16      462.1     23.8     1246.3    18.6     0      3.6      pass
+   vmd_atom_store          small build  13,906   16      1236.5    16.7     1568.3    15.3     0      1.7      pass
+   vmd_desc_engine         small build  26,983   0       293.6     27.3     1158.3    14.6     0      1.4      pass
    vmd_gather_sched        small build  14,218   0       595.0     56.9     1181.3    20.8     0      2.6      pass
    large-vmd_gather_sched  large build  107,431  0       282.3     50.9     1072.4    16.8     0      11.2     pass
-   vmd_regs                small build  5,128    0       1237.4    40.9     1375.5    16.6     0      2.1      pass
+   vmd_regs                small build  5,951    0       1136.2    41.8     1350.7    17.9     0      0.9      pass
    vmd_reduce              small build  6,375    0       688.4     48.1     1609.2    22.3     0      2.4      pass
    vmd_halo_import         small build  12,025   8       1065.1    39.9     1372.9    19.9     0      2.0      pass
+   vmd_list_builder        small build  162,034  24      454.2     31.6     1168.1    15.6     0      6.1      pass
    ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
 
 The M4 obstruction of the ``fakeregfile`` macros leaves a strip open between
@@ -856,6 +1136,11 @@ reduction unit did not change for triclinic boxes and were rerun with the new
 port timing. The scatter unit, DMA, descriptor engine and halo import unit
 rows come from the RTL with halo export and import, laid out one at a time.
 The halo import unit keeps its 32-beat index buffer in eight
+``fakeregfile_64x64`` macros. The list builder, the DMA, the atom store, the
+descriptor engine and the register block rows come from the RTL of release
+1.3, laid out one at a time with two cores each on a machine shared with test
+jobs. The list builder is laid out flat at the small build's size with its
+cell RAM in 16 ``fakeregfile_128x64`` macros and its output buffer in eight
 ``fakeregfile_64x64`` macros. ``make pnr`` was not run in one piece. The
 ideal-timing column of the hold buffer table comes from the same targets run
 with the release 1.0 constraints.
@@ -895,14 +1180,15 @@ for the layouts of section 7.1 are given in the following table.
    vmd_force_pipe          proved  189
    vmd_list_streamer       proved  84
    vmd_scatter             proved  31
-   vmd_dma                 proved  25
-   vmd_atom_store          proved  7
-   vmd_desc_engine         proved  16
+   vmd_dma                 proved  15
+   vmd_atom_store          proved  2
+   vmd_desc_engine         proved  10
    vmd_gather_sched        proved  19
    large-vmd_gather_sched  proved  103
-   vmd_regs                proved  4
+   vmd_regs                proved  2
    vmd_reduce              proved  9
    vmd_halo_import         proved  4
+   vmd_list_builder        proved  53
    ======================  ======  ========
 
 The flat netlist of the force pipeline could not be proved. Two attempts
@@ -994,9 +1280,10 @@ writes the memory image and the register writes from the model's scenario
 code and compares every byte of the 512 force records and the trailer with
 the model.
 
-The results of ``make gates`` are given in the following table. The small
-build synthesized to 820,000 cells in 4 minutes on a heavily loaded machine,
-and the simulation took 38 s, compile included. The step ends with the fence
+The results of ``make gates`` on the RTL of release 1.3 are given in the
+following table. The small build synthesized to 969,207 cells, and the
+simulation took 20 s. The short step does not run BUILD_LIST, so the list
+builder's netlist is checked only for known control outputs from reset. The step ends with the fence
 interrupt 3,480 cycles after the first register write.
 
 .. table:: Gate-level cases

@@ -587,6 +587,33 @@ async def test_build_drain(dut):
 
 
 @cocotb.test()
+async def test_build_drain_in_burst(dut):
+    """Drain while a builder burst is sending its beats: the accepted bursts are completed, and new jobs of
+    both write clients run clean after it."""
+    bench = await started(WriteBench, dut, 40)
+    bench.axi.set_backpressure(0.5)
+    rng = bench.rng
+    for _ in range(4):
+        bench.queue_write(bench.make_build_write(beats=rng.randint(100, 200)))
+        for _ in range(rng.randint(1, 4)):
+            start = bench.cycle
+            while not dut.m_axi_wvalid.value:
+                assert bench.cycle - start < 5000, "no builder beat on the write channel"
+                await RisingEdge(dut.clk)
+            await RisingEdge(dut.clk)
+        while not dut.m_axi_wvalid.value:
+            await RisingEdge(dut.clk)
+        await bench.drain()
+        assert not bench.errors_seen, "error reported for a drained builder job"
+
+        queue_mixed_writes(bench, 3)
+        await bench.run_until_done(30000)
+        assert not bench.errors_seen, "error reported for clean writes"
+        bench.check_builds()
+    assert bench.build_beats_written, "no builder beat written"
+
+
+@cocotb.test()
 async def test_build_reset(dut):
     """Reset in mid-build, with builder jobs offered in the first cycle after it."""
     bench = await started(WriteBench, dut, 39)

@@ -35,10 +35,14 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
                                                          it
-   K16   continuous integration takes about an hour      62 minutes in a clean-clone run on a partly loaded eight-core
-         on an eight-core machine, over the half hour    machine: the coverage models compile for about 60 CPU minutes,
-         it aims at                                      and the mutant proofs run one after another, the scatter unit's
-                                                         store read flag taking about 20 minutes. A two-core machine
+   K16   continuous integration takes about 50 minutes   51 minutes (3,060 s) in a clean-clone run of ``.ci/run`` with an
+         on an eight-core machine, over the half hour    empty HOME on an eight-core machine that also ran layouts,
+         it aims at                                      synthesis and full-box simulations. Every step takes its
+                                                         parallelism from the core count, and the mutant proofs run beside
+                                                         the mutant tests. The steps still run one after another: about 11
+                                                         minutes for lint and tests, 8 for elaboration and proofs, 14 for
+                                                         mutants, most of it one mutant proof, and 18 for coverage, which
+                                                         builds its models and runs every module again. A two-core machine
                                                          needs longer
    K17   the reference model keeps the fraction sign     the Interface Specification clears the sign of a zero component
          of a component whose distance is zero           and the RTL follows it. No force, energy or virial depends on it,

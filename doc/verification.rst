@@ -845,9 +845,17 @@ release 1.1 only in constants, which the draw skips, so the new import unit
 datapath rows. Rows whose text moved to another line are moved with it by
 ``mutants.py follow``. Two rows were dropped because their lines are gone. M01
 stood in the scatter unit's store read-out, which was rewritten for the ranged
-read-out of exports, and M06 in the DMA's delivery order queue.
+read-out of exports, and M06 in the DMA's delivery order queue. Rows M41 to
+M45 were drawn for the list builder from the lines added or changed since
+release 1.2, three in control and two in datapath units, with the walker and
+packer counted as control units and the filter as a datapath unit. The draw
+picked three rows in the packer and two in the filter lanes.
 
-The table holds 38 rows, 18 in control and 20 in datapath units. The
+A run that a checker assertion stops leaves no results file. Such a run counts
+as a kill when its log shows a test case running and failing, and as no build
+otherwise.
+
+The table holds 43 rows, 21 in control and 22 in datapath units. The
 following table lists them.
 
 .. csv-table:: Mutant table (deliberate test bugs)
@@ -855,7 +863,7 @@ following table lists them.
    :delim: tab
    :header-rows: 1
 
-The run kills 32 rows with failed test cases. Rows M07, M24, M28, M30, M36 and
+The run kills 37 rows with failed test cases. Rows M07, M24, M28, M30, M36 and
 M40 survive their tests and are proved equivalent with eqy, by the jobs in
 ``dv/mutants/equiv``, because the team's equivalence checker compares a
 netlist with its RTL and refused two RTL copies. No row is waived.
@@ -898,12 +906,12 @@ bank registers: the bank selects and rows of each read (``rd_*_reg``,
 old read-out it fails on the output FIFO, because the upper bank select of a
 held read (``hold_up_sel``) is then cut loose from the bank that was read.
 
-In the last full run of ``make mutants``, on a machine shared with other
-jobs, 30 of the 32 tested rows were killed. M09 and M11 reached the
-wall-clock limit of their test modules after test cases had already failed on
-the cycle watchdog, which counts as no kill. Run again alone
-(``mutants.py run M09 M11``), both were killed. The proofs of that run are
-given in the following table, with the wall-clock time of each eqy job.
+In the ``make mutants`` step of the clean-clone integration run of release
+1.3, on a machine shared with layout and test jobs, all 37 tested rows were
+killed and the six proofs passed again. The wall-clock times of the proofs in
+the following table are those of the release 1.2 run of each eqy job. In the
+release 1.3 run the proofs ran beside the mutant tests, and M24's job was the
+last to finish, about ten minutes after the tests.
 
 .. table:: Equivalence proofs of the surviving rows
 
@@ -995,34 +1003,40 @@ run of section 6.3.
 6.3 Results
 -----------
 
-The figures of the run of ``make coverage`` with ``SEED=1`` in a clean-clone
-run of the continuous integration script, in which all 202 test cases passed
-and ten full-box cases were skipped as in ``make test``, are given in the
-following table. The 9 lines not reached are in the descriptor engine (a drain
-of the fetch unit in two of its states and the default arms of two state
-machines) and in the import unit (the carry into the upper 32 address bits of
-an index or record job, which needs a list that crosses a 4 GB boundary). The
-branches not reached are those two carries, the import unit's stop while its
-add register is still full, an EXPORT_FORCES that passes its range check with
-the atoms not loaded (which needs a LOAD_ATOMS cut short by an error and then
-an abort, because ``ATOM_COUNT`` is zero after reset), the sequencer's arm
-after that check, and a carry select of the force stage.
+The figures of the run of ``make coverage`` with ``SEED=1`` in the clean-clone
+run of the continuous integration script on the RTL of release 1.3, in which
+all 304 test cases passed and sixteen full-box cases were skipped as in
+``make test``, are given in the following table. That run reached 161 of the
+162 cover points. The one it missed, a drain while a builder write burst sends
+its beats, is reached by ``test_build_drain_in_burst`` of ``dma_build``, added
+after it. The table merges the coverage of that run with new runs of the
+three modules whose tests changed after it (``dma_build``, ``top_build`` and
+``top_build_errors``), on the same RTL, by the same report script.
+
+The 18 lines not reached are the unused body of a constant function of the
+filter lane, which synthesis evaluates at elaboration, drains of the engine's
+fetch unit in two of its states, the default arms of three state machines, and
+the carries into the upper 32 address bits of the import unit's index and
+record jobs and of the packer's write jobs, which need a list or an index
+list that crosses a 4 GB boundary. The branches not reached are those carries,
+the import unit's stop while its add register is still full, a drain or write
+error arriving in the two cycles in which the engine forms a built list's
+length, the sequencer's arm after a range check whose descriptor is not taken,
+and a carry select of the force stage.
 
 .. table:: Coverage results
 
    ==========================================  ========  ==================  ===================
    Figure                                      Target    Measured            Make target
    ==========================================  ========  ==================  ===================
-   line coverage of ``rtl/``                   >= 90%    99.6% (2669/2678)   ``make coverage``
-   branch coverage of ``rtl/``                 >= 90%    99.3% (872/878)     ``make coverage``
-   cover points reached                        all       121 of 121          ``make coverage``
+   line coverage of ``rtl/``                   >= 90%    99.5% (3754/3772)   ``make coverage``
+   branch coverage of ``rtl/``                 >= 90%    99.3% (1264/1272)   ``make coverage``
+   cover points reached                        all       162 of 162          ``make coverage``
    ==========================================  ========  ==================  ===================
 
 The whole continuous integration script (lint, test, elab, formal, mutants and
-coverage) took 62 minutes on an eight-core machine that was partly loaded by
-other jobs. The coverage step took 24 minutes, most of them in compiling the
-top-level models, and the mutant proofs about 20 minutes, most of them in the
-proof of the scatter unit's store read flag.
+coverage) took 51 minutes in that run, on an eight-core machine that also ran
+layouts, synthesis and full-box simulations (Known Issues, K16).
 
 7. Sign-off
 ===========

@@ -862,6 +862,20 @@ class PinReader:
         raise AssertionError(f"no read data for 0x{offset:03x}")
 
 
+async def reset_during_writes(tb, dut, names):
+    """Writes all ones to the named registers and resets while they are in flight."""
+    writes = [cocotb.start_soon(tb.write(model.OFFSET[name], MASK32)) for name in names]
+    await tb.cycles(3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await tb.cycles(3)
+    for task in writes:
+        task.cancel()
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+
 @cocotb.test()
 async def test_tilt_reset(dut):
     """BOX_BX, BOX_CX and BOX_CY reset to zero, also after being written,
@@ -876,16 +890,7 @@ async def test_tilt_reset(dut):
     rng = random.Random(20)
     for name in TILT_REGISTERS:
         await tb.write_ok(model.OFFSET[name], rng.getrandbits(32) | 0x8000_0001)
-    writes = [cocotb.start_soon(tb.write(model.OFFSET[name], MASK32)) for name in TILT_REGISTERS]
-    await tb.cycles(3)
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 0
-    await tb.cycles(3)
-    for task in writes:
-        task.cancel()
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    await RisingEdge(dut.clk)
+    await reset_during_writes(tb, dut, TILT_REGISTERS)
     check_box_outputs(dut, reference)
     await check_tilt_reads(tb, reference)
 
@@ -995,16 +1000,7 @@ async def test_list_reset(dut):
     rng = random.Random(30)
     for name in LIST_REGISTERS:
         await tb.write_ok(model.OFFSET[name], rng.getrandbits(32) | 0x0101_0101)
-    writes = [cocotb.start_soon(tb.write(model.OFFSET[name], MASK32)) for name in LIST_REGISTERS]
-    await tb.cycles(3)
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 0
-    await tb.cycles(3)
-    for task in writes:
-        task.cancel()
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    await RisingEdge(dut.clk)
+    await reset_during_writes(tb, dut, LIST_REGISTERS)
     check_list_outputs(dut, reference)
     await check_list_reads(tb, reference)
 

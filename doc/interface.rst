@@ -36,6 +36,16 @@ the steps that follow until the atoms have moved too far, and a RUN_PAIRS with
 its ``built`` flag set runs the last list built. The list written depends only
 on the inputs of the build, never on memory latency.
 
+The block also spreads charges for the reciprocal-space part of the Ewald sum.
+SPREAD_CHARGES reads a range of atoms from the atom store and sends each
+atom's 64 contributions to the 4 x 4 x 4 grid points around it, weighted by
+cubic B-splines, to the long-range grid unit over an AXI4-Stream port. The
+contributions are integers, so the grid unit's sums do not depend on the
+order in which it adds them, and the 64 contributions of an atom sum to
+exactly its charge. Spreading uses only the bank cycles that the force
+pipelines leave free, so it runs beside RUN_PAIRS without changing the run's
+timing or results.
+
 Every sum in the block is an integer sum. The stored forces, energy and virial
 are therefore identical for every order in which pairs are listed, dealt to
 pipelines or delayed by memory, and the forces on all atoms sum to exactly zero
@@ -60,74 +70,87 @@ interfaces run on ``clk``. The following table lists the ports.
 
 .. table:: Top-level ports
 
-   ==================  ===  =====  =================================================
-   Port                Dir  Width  Description
-   ==================  ===  =====  =================================================
-   ``clk``             in   1      clock, 400 MHz
-   ``rst_n``           in   1      synchronous reset, active low
-   ``s_axil_awaddr``   in   12     register write address
-   ``s_axil_awprot``   in   3      ignored
-   ``s_axil_awvalid``  in   1
-   ``s_axil_awready``  out  1
-   ``s_axil_wdata``    in   32
-   ``s_axil_wstrb``    in   4      byte strobes, honoured
-   ``s_axil_wvalid``   in   1
-   ``s_axil_wready``   out  1
-   ``s_axil_bresp``    out  2      OKAY, or SLVERR for an unmapped address
-   ``s_axil_bvalid``   out  1
-   ``s_axil_bready``   in   1
-   ``s_axil_araddr``   in   12     register read address
-   ``s_axil_arprot``   in   3      ignored
-   ``s_axil_arvalid``  in   1
-   ``s_axil_arready``  out  1
-   ``s_axil_rdata``    out  32
-   ``s_axil_rresp``    out  2      OKAY, or SLVERR for an unmapped address
-   ``s_axil_rvalid``   out  1
-   ``s_axil_rready``   in   1
-   ``m_axi_arid``      out  4      read slot number
-   ``m_axi_araddr``    out  64
-   ``m_axi_arlen``     out  8      at most 15 (16 beats)
-   ``m_axi_arsize``    out  3      always 6 (64 bytes)
-   ``m_axi_arburst``   out  2      always INCR
-   ``m_axi_arlock``    out  1      always 0
-   ``m_axi_arcache``   out  4      always 0011
-   ``m_axi_arprot``    out  3      always 000
-   ``m_axi_arqos``     out  4      always 0
-   ``m_axi_arvalid``   out  1
-   ``m_axi_arready``   in   1
-   ``m_axi_rid``       in   4
-   ``m_axi_rdata``     in   512
-   ``m_axi_rresp``     in   2
-   ``m_axi_rlast``     in   1
-   ``m_axi_rvalid``    in   1
-   ``m_axi_rready``    out  1
-   ``m_axi_awid``      out  4      always 0
-   ``m_axi_awaddr``    out  64
-   ``m_axi_awlen``     out  8      at most 15 (16 beats)
-   ``m_axi_awsize``    out  3      always 6
-   ``m_axi_awburst``   out  2      always INCR
-   ``m_axi_awlock``    out  1      always 0
-   ``m_axi_awcache``   out  4      always 0011
-   ``m_axi_awprot``    out  3      always 000
-   ``m_axi_awqos``     out  4      always 0
-   ``m_axi_awvalid``   out  1
-   ``m_axi_awready``   in   1
-   ``m_axi_wdata``     out  512
-   ``m_axi_wstrb``     out  64
-   ``m_axi_wlast``     out  1
-   ``m_axi_wvalid``    out  1
-   ``m_axi_wready``    in   1
-   ``m_axi_bid``       in   4
-   ``m_axi_bresp``     in   2
-   ``m_axi_bvalid``    in   1
-   ``m_axi_bready``    out  1
-   ``irq``             out  1      level, high while an enabled interrupt is pending
-   ==================  ===  =====  =================================================
+   ========================  ===  =====  =================================================
+   Port                      Dir  Width  Description
+   ========================  ===  =====  =================================================
+   ``clk``                   in   1      clock, 400 MHz
+   ``rst_n``                 in   1      synchronous reset, active low
+   ``s_axil_awaddr``         in   12     register write address
+   ``s_axil_awprot``         in   3      ignored
+   ``s_axil_awvalid``        in   1
+   ``s_axil_awready``        out  1
+   ``s_axil_wdata``          in   32
+   ``s_axil_wstrb``          in   4      byte strobes, honoured
+   ``s_axil_wvalid``         in   1
+   ``s_axil_wready``         out  1
+   ``s_axil_bresp``          out  2      OKAY, or SLVERR for an unmapped address
+   ``s_axil_bvalid``         out  1
+   ``s_axil_bready``         in   1
+   ``s_axil_araddr``         in   12     register read address
+   ``s_axil_arprot``         in   3      ignored
+   ``s_axil_arvalid``        in   1
+   ``s_axil_arready``        out  1
+   ``s_axil_rdata``          out  32
+   ``s_axil_rresp``          out  2      OKAY, or SLVERR for an unmapped address
+   ``s_axil_rvalid``         out  1
+   ``s_axil_rready``         in   1
+   ``m_axi_arid``            out  4      read slot number
+   ``m_axi_araddr``          out  64
+   ``m_axi_arlen``           out  8      at most 15 (16 beats)
+   ``m_axi_arsize``          out  3      always 6 (64 bytes)
+   ``m_axi_arburst``         out  2      always INCR
+   ``m_axi_arlock``          out  1      always 0
+   ``m_axi_arcache``         out  4      always 0011
+   ``m_axi_arprot``          out  3      always 000
+   ``m_axi_arqos``           out  4      always 0
+   ``m_axi_arvalid``         out  1
+   ``m_axi_arready``         in   1
+   ``m_axi_rid``             in   4
+   ``m_axi_rdata``           in   512
+   ``m_axi_rresp``           in   2
+   ``m_axi_rlast``           in   1
+   ``m_axi_rvalid``          in   1
+   ``m_axi_rready``          out  1
+   ``m_axi_awid``            out  4      always 0
+   ``m_axi_awaddr``          out  64
+   ``m_axi_awlen``           out  8      at most 15 (16 beats)
+   ``m_axi_awsize``          out  3      always 6
+   ``m_axi_awburst``         out  2      always INCR
+   ``m_axi_awlock``          out  1      always 0
+   ``m_axi_awcache``         out  4      always 0011
+   ``m_axi_awprot``          out  3      always 000
+   ``m_axi_awqos``           out  4      always 0
+   ``m_axi_awvalid``         out  1
+   ``m_axi_awready``         in   1
+   ``m_axi_wdata``           out  512
+   ``m_axi_wstrb``           out  64
+   ``m_axi_wlast``           out  1
+   ``m_axi_wvalid``          out  1
+   ``m_axi_wready``          in   1
+   ``m_axi_bid``             in   4
+   ``m_axi_bresp``           in   2
+   ``m_axi_bvalid``          in   1
+   ``m_axi_bready``          out  1
+   ``m_axis_grid_tvalid``    out  1      grid beat valid
+   ``m_axis_grid_tready``    in   1      grid beat accepted
+   ``m_axis_grid_tdata``     out  512    sixteen 32-bit contributions (section 6.10)
+   ``m_axis_grid_tuser``     out  28     grid indices and abort bit (section 6.10)
+   ``m_axis_grid_tlast``     out  1      last beat of a SPREAD_CHARGES, or closing beat
+   ``irq``                   out  1      level, high while an enabled interrupt is pending
+   ========================  ===  =====  =================================================
 
 Bursts never cross a 4 KB boundary. The master keeps at most 16 reads and at
 most 16 write bursts outstanding. Read data of different IDs may arrive
 interleaved and in any order. Write data follows the order of the write
 addresses.
+
+``m_axis_grid`` is an AXI4-Stream master on ``clk`` without ``tkeep``,
+``tstrb``, ``tid`` or ``tdest``. A beat is transferred in a cycle in which
+``tvalid`` and ``tready`` are both high. Once ``tvalid`` is high, it stays high
+and ``tdata``, ``tuser`` and ``tlast`` stay unchanged until the beat is
+transferred. A packet is the beats of one SPREAD_CHARGES and ends with
+``tlast``. ``tready`` may be held low for any time and may depend on
+``tvalid``.
 
 3. Reset
 ========
@@ -138,8 +161,11 @@ block, as the AXI protocol requires. Transactions outstanding when reset is
 asserted are abandoned by both sides, and no response to them may reach the
 block after reset.
 
-While ``rst_n`` is low, every VALID and READY output of both interfaces is low
-and ``irq`` is low. Every register returns to its reset value, the sums of
+While ``rst_n`` is low, every VALID and READY output of both interfaces is low,
+``m_axis_grid_tvalid`` is low and ``irq`` is low. ``rst_n`` is also the
+ARESETn of ``m_axis_grid``. A packet that is open when reset is asserted is
+abandoned without a closing beat, so the grid unit must be reset with the
+block. Every register returns to its reset value, the sums of
 energy, virial and the pipelines' local sums are zero, every load-valid flag is
 clear, so no built list is held, and every counter is zero.
 
@@ -211,6 +237,8 @@ The following table lists the registers.
    0x0D0   ``LIST_CUTOFF2``         RW      0x00A3D70A                                    list cutoff squared, 2^-24 nm^2 (reset 0.64 nm^2)
    0x0D4   ``LIST_NLISTS``          RO      0                                             i-lists of the last completed BUILD_LIST
    0x0D8   ``LIST_NPAIRS``          RO      0                                             j entries of the last completed BUILD_LIST
+   0x0E0   ``SPREAD_GRID``          RW      0x02008020                                    charge grid points along each axis (4.5)
+   0x0E4   ``SPREAD_STALL``         RO      0                                             cycles in which a grid beat waits for ``tready``
    ======  =======================  ======  ============================================  =====================================================
 
 ``STATUS.BUSY`` stays set while the ring is stopped with the failing descriptor
@@ -245,7 +273,7 @@ The fields of the read-only registers are given in the following table.
    ``BUILD``   7:0    pipelines (16 or 4)
    ``BUILD``   15:8   banks (32 or 8)
    ``BUILD``   31:16  atom capacity divided by 256 (64 or 16)
-   ``STATUS``  0      ``BUSY``: descriptors pending, a run in flight, a descriptor or an abort executing
+   ``STATUS``  0      ``BUSY``: descriptors pending, a run or spread in flight, a descriptor or an abort executing
    ``STATUS``  1      ``ABORT_BUSY``: an abort drain is in progress
    ``STATUS``  2      ``STOPPED``: the ring stopped on an error
    ``STATUS``  3      ``SWEEP``: the accumulator clear sweep is running
@@ -322,6 +350,30 @@ registers (the build registers) are sampled when a BUILD_LIST is taken, and the
 build uses the sampled values throughout. ``LIST_NLISTS`` and ``LIST_NPAIRS``
 change only when a build completes.
 
+4.5 Charge-spreading registers
+------------------------------
+
+``SPREAD_GRID`` sets the size of the charge grid. Its fields are given in the
+following table.
+
+.. table:: Charge grid fields
+
+   ===============  =====  ===========================================
+   Register         Bits   Field
+   ===============  =====  ===========================================
+   ``SPREAD_GRID``  9:0    Kx, grid points along x (box vector a), 8 to 512
+   ``SPREAD_GRID``  19:10  Ky, grid points along y (box vector b), 8 to 512
+   ``SPREAD_GRID``  29:20  Kz, grid points along z (box vector c), 8 to 512
+   ===============  =====  ===========================================
+
+Bits 31:30 are reserved, read zero and ignore writes. The fields hold any value
+written, and a value outside 8 to 512 is refused when a SPREAD_CHARGES is taken
+(section 5.4). The reset value sets 32 points on every axis. ``SPREAD_GRID`` is
+sampled when a SPREAD_CHARGES is taken, and the descriptor uses the sampled
+value throughout, so a later write affects only later descriptors.
+``SPREAD_STALL`` is a counter like those of section 4.1. It counts the cycles
+in which ``m_axis_grid_tvalid`` is high and ``m_axis_grid_tready`` is low.
+
 5. Descriptors
 ==============
 
@@ -366,12 +418,13 @@ opcode does not use are reserved and must be zero.
    63:32    count     LOAD_ATOMS: atoms 1 to capacity; RUN_PAIRS: i-lists;
                       EXPORT_FORCES: records from 1; IMPORT_FORCES: records 1
                       to 65,536; BUILD_LIST: list capacity in 16-bit words,
-                      0 allowed
+                      0 allowed; SPREAD_CHARGES: atoms from 1
    127:64   address   base address, 64-byte aligned (force records for
                       EXPORT_FORCES and IMPORT_FORCES, the list for
                       BUILD_LIST)
    159:128  npairs    RUN_PAIRS: j entries in the list
-   159:128  first     EXPORT_FORCES: first atom exported
+   159:128  first     EXPORT_FORCES: first atom exported;
+                      SPREAD_CHARGES: first atom spread
    191:160  reserved
    191:128  cells     BUILD_LIST: address of the cell table, 64-byte aligned
    255:192  index     IMPORT_FORCES: address of the index list, 64-byte aligned
@@ -380,7 +433,9 @@ opcode does not use are reserved and must be zero.
    =======  ========  ==========================================================
 
 Bits 255:192 are reserved for every opcode other than IMPORT_FORCES and
-BUILD_LIST, and bits 191:160 for every opcode other than BUILD_LIST. The
+BUILD_LIST, and bits 191:160 for every opcode other than BUILD_LIST. A
+SPREAD_CHARGES uses only ``opcode``, ``count`` and ``first``, and every other
+bit of it, ``address`` and the flag bits included, is reserved. The
 ``count``, ``address`` and ``npairs`` fields of a RUN_PAIRS with ``built`` set
 are reserved.
 
@@ -391,23 +446,25 @@ The opcodes are given in the following table.
 
 .. table:: Opcodes
 
-   ====  =============  =======================================================
-   Code  Name           Effect
-   ====  =============  =======================================================
-   0x01  LOAD_ATOMS     loads ``count`` atom records from ``address``
-   0x02  LOAD_TABLE     loads kernel slot ``arg`` from ``address``
-   0x03  LOAD_TYPES     loads the type table for ``arg`` types from ``address``
-   0x04  RUN_PAIRS      streams ``count`` i-lists with ``npairs`` j entries,
-                        or with ``built`` the built list
-   0x05  STORE_FORCES   writes forces, energy and virial to ``address``
-   0x06  FENCE          waits for everything before it, counts, interrupts
-   0x07  EXPORT_FORCES  writes the force records of atoms ``first`` to
-                        ``first + count - 1`` to ``address``
-   0x08  IMPORT_FORCES  adds ``count`` force records from ``address`` into the
-                        atoms named by the index list at ``index``
-   0x09  BUILD_LIST     writes the half neighbor list of the home cells'
-                        atoms to ``address``, at most ``count`` words
-   ====  =============  =======================================================
+   ====  ==============  =======================================================
+   Code  Name            Effect
+   ====  ==============  =======================================================
+   0x01  LOAD_ATOMS      loads ``count`` atom records from ``address``
+   0x02  LOAD_TABLE      loads kernel slot ``arg`` from ``address``
+   0x03  LOAD_TYPES      loads the type table for ``arg`` types from ``address``
+   0x04  RUN_PAIRS       streams ``count`` i-lists with ``npairs`` j entries,
+                         or with ``built`` the built list
+   0x05  STORE_FORCES    writes forces, energy and virial to ``address``
+   0x06  FENCE           waits for everything before it, counts, interrupts
+   0x07  EXPORT_FORCES   writes the force records of atoms ``first`` to
+                         ``first + count - 1`` to ``address``
+   0x08  IMPORT_FORCES   adds ``count`` force records from ``address`` into the
+                         atoms named by the index list at ``index``
+   0x09  BUILD_LIST      writes the half neighbor list of the home cells'
+                         atoms to ``address``, at most ``count`` words
+   0x0A  SPREAD_CHARGES  sends the grid contributions of atoms ``first`` to
+                         ``first + count - 1`` on ``m_axis_grid``
+   ====  ==============  =======================================================
 
 Every other opcode is a bad descriptor. A RUN_PAIRS may have zero lists and
 zero pairs.
@@ -454,7 +511,15 @@ which is valid. In the same way, a RUN_PAIRS with ``built`` set is checked for
 a built list when it is taken, after every earlier BUILD_LIST has completed,
 and one stopped by this check does not count in ``RUNS_STARTED``.
 
-A descriptor stopped by a check reads, writes and clears nothing. A BUILD_LIST
+A SPREAD_CHARGES is checked when it is taken, after every earlier LOAD_ATOMS
+and BUILD_LIST has completed (section 8.7). It is out of range (RANGE) when
+``count`` is zero, ``first >= ATOM_COUNT``, ``count > ATOM_COUNT - first`` or
+any field of ``SPREAD_GRID`` is below 8 or above 512, and it needs the atoms
+(NOT_LOADED). As for EXPORT_FORCES the sum ``first + count`` is never formed,
+and RANGE ranks before NOT_LOADED.
+
+A descriptor stopped by a check reads, writes and clears nothing, and a
+SPREAD_CHARGES stopped by a check sends no beat. A BUILD_LIST
 stopped by a check therefore leaves the built list that was held before it.
 
 6. Memory formats
@@ -694,6 +759,35 @@ strobes of the words it holds set and the others low, so only the last beat of
 a build can have strobes low. Nothing is written at or past
 ``address + 2 x count``.
 
+6.10 Grid beats
+---------------
+
+A SPREAD_CHARGES sends four beats for each atom, atoms in increasing index
+from ``first``, and beat a (0 to 3) of an atom holds the contributions of its
+grid plane ``px(a)`` along x. Section 7.8 defines the grid points ``px(a)``,
+``py(b)`` and ``pz(c)`` and the contribution ``v(a, b, c)``. The following
+table gives the fields of a beat.
+
+.. table:: Grid beat
+
+   ==========  ================  ====================================================
+   Signal      Bits              Field
+   ==========  ================  ====================================================
+   ``tdata``   32(4b+c)+31 to    ``v(a, b, c)`` for b and c from 0 to 3, signed, 2^-28 e
+               32(4b+c)
+   ``tuser``   8:0               ``px(a)``, 0 to Kx - 1
+   ``tuser``   17:9              ``py(0)``, 0 to Ky - 1
+   ``tuser``   26:18             ``pz(0)``, 0 to Kz - 1
+   ``tuser``   27                abort, set on a closing beat only
+   ``tlast``   —                 set on beat 3 of the last atom of the descriptor
+   ==========  ================  ====================================================
+
+The value at bits ``32(4b+c)`` belongs to grid point
+``(px(a), (py(0) + b) mod Ky, (pz(0) + c) mod Kz)``, so ``py(b)`` and ``pz(c)``
+follow from the first indices. A closing beat (section 9.3) has ``tdata``
+zero, ``tuser`` bits 26:0 zero, the abort bit set and ``tlast`` set, and adds
+nothing.
+
 7. Arithmetic
 =============
 
@@ -912,6 +1006,52 @@ place of ``CUTOFF2``, every pair with ``d < c - delta`` passes. A pair at or
 beyond the list cutoff may also pass. It is then listed, and a run whose
 ``CUTOFF2`` is below ``LIST_CUTOFF2`` gives it zero force, energy and virial.
 
+7.8 Charge spreading
+--------------------
+
+A SPREAD_CHARGES uses the Kx, Ky and Kz of the ``SPREAD_GRID`` value it
+sampled. For an atom with fractions fx, fy and fz (the 32-bit x, y and z
+fields) and charge q (the signed 16-bit field), each axis k with its fraction
+f and grid size K gives:
+
+1. ``u = K x f``, exact. The grid index is ``g = u >> 32``, from 0 to K - 1,
+   and the spline argument is ``T = (u >> 16) mod 2^16``, with ``A = 2^16 - T``.
+2. The grid points are ``p(n) = (g - 3 + n) mod K`` for n from 0 to 3.
+3. The weights, unsigned 16-bit fractions of 1, are
+
+   * ``W(0) = floor(A^3 / (6 x 2^32))``,
+   * ``W(3) = floor(T^3 / (6 x 2^32))``,
+   * when ``T < 2^15``, ``W(2) = floor(M(T) / (6 x 2^32))`` and
+     ``W(1) = 2^16 - W(0) - W(2) - W(3)``,
+   * otherwise ``W(1) = floor(M(A) / (6 x 2^32))`` and
+     ``W(2) = 2^16 - W(0) - W(1) - W(3)``,
+
+   with ``M(s) = 2^48 + 3 s 2^32 + 3 s^2 2^16 - 3 s^3``. The explicit weights
+   are the cubic B-spline values ``M4(t + 3 - n)`` at ``t = T / 2^16``
+   truncated to 16 bits, and the remainder weight, ``W(1)`` or ``W(2)``, is the
+   largest of the four. The four weights of an axis sum to exactly 2^16, and
+   every weight lies from 0 to 43,692. The index of the remainder weight is
+   written ``R``, 1 when ``T < 2^15`` and 2 otherwise.
+
+The contributions are formed from the magnitude ``Q = |q|`` (0 to 32,768) and
+applied with the sign of q, in three levels, each along one axis:
+
+1. ``cx(a) = Q x Wx(a)`` for a from 0 to 3, exact.
+2. For each a, ``cxy(a, b) = floor(cx(a) x Wy(b) / 2^16)`` for the three b
+   other than ``Ry``, and ``cxy(a, Ry) = cx(a)`` minus those three.
+3. For each a and b, ``cxyz(a, b, c) = floor(cxy(a, b) x Wz(c) / 2^16)`` for
+   the three c other than ``Rz``, and ``cxyz(a, b, Rz) = cxy(a, b)`` minus
+   those three.
+4. ``v(a, b, c) = cxyz(a, b, c)`` when q is zero or positive and
+   ``-cxyz(a, b, c)`` when q is negative, a signed 32-bit value in units of
+   2^-28 e.
+
+Every remainder is at least its exact value and less than three units above
+it, so no ``cxyz`` is negative and none exceeds ``cx(a) <= 32,768 x 43,692``,
+which is below 2^31. The 64 values of an atom sum to exactly ``q x 2^16``, an
+atom of charge -q gives exactly the negated values of one of charge q, and a
+charge of zero gives 64 zeros.
+
 8. Operation
 ============
 
@@ -942,6 +1082,13 @@ does not count, and an abort leaves ``COMPLETED`` as it is. The number of
 descriptors completed since the previous FENCE is kept through an error stop
 and an abort, so the first FENCE of the next ring also adds the descriptors
 that completed before the stop.
+
+SPREAD_CHARGES follows its own rule, given in section 8.7. It waits only for
+earlier LOAD_ATOMS and BUILD_LIST descriptors and for room in the spread
+unit, and only LOAD_ATOMS, BUILD_LIST and FENCE wait for it. A RUN_PAIRS may
+overlap the RUN_PAIRS before it as if the SPREAD_CHARGES descriptors between
+them were not in the ring. A SPREAD_CHARGES is completed when its last beat
+has been transferred.
 
 8.2 Meeting points
 ------------------
@@ -987,6 +1134,21 @@ resource.
    abort while a built list is held                   the list and both list counts are kept
    error stop of a later descriptor                   the built list and both list counts are kept
    list region over the cell table or rows            the list written is undefined
+   SPREAD_CHARGES beside RUN_PAIRS                    both proceed, and the run's results and cycle
+                                                      count are those it has alone
+   SPREAD_CHARGES beside STORE_FORCES, EXPORT_FORCES  both proceed, neither changes the other
+   or IMPORT_FORCES
+   SPREAD_CHARGES after LOAD_ATOMS or BUILD_LIST      waits until that descriptor has completed
+   LOAD_ATOMS, BUILD_LIST or FENCE after              waits until the last beat of every earlier
+   SPREAD_CHARGES                                     SPREAD_CHARGES has been transferred
+   SPREAD_CHARGES after SPREAD_CHARGES                sent in ring order, the second taken at once
+   SPREAD_CHARGES while two are held                  waits until the first has completed
+   RUN_PAIRS, SPREAD_CHARGES, RUN_PAIRS               the second run may overlap the first
+   ``SPREAD_GRID`` written while a spread is held     the spread keeps the value it sampled
+   error stop while a spread is held                  every spread taken before the stop is sent in
+                                                      full, then the error is reported
+   abort while a spread is held                       closing beat if a packet is open (9.3)
+   reset while a spread is held                       ``tvalid`` low, no closing beat
    =================================================  =============================================
 
 8.3 Run registers
@@ -1091,6 +1253,42 @@ miss pairs or hold wrong ones:
 * The list region from ``address`` to ``address + 2 x count`` overlaps
   neither the cell table nor the exclusion rows.
 
+8.7 Charge spreading
+--------------------
+
+The spread unit holds at most two SPREAD_CHARGES, the one whose beats it is
+sending and one queued, each with its own ``first``, ``count`` and sampled
+``SPREAD_GRID``, and sends them in ring order. A SPREAD_CHARGES is taken, and
+its checks made, once every earlier LOAD_ATOMS and BUILD_LIST has completed and
+the unit holds fewer than two. Runs, stores, exports, imports and table loads
+in flight do not hold it back, and no later descriptor other than LOAD_ATOMS,
+BUILD_LIST and FENCE waits for it. The atoms therefore cannot change while
+they are spread.
+
+The unit reads the atom records only in bank cycles in which the force
+pipelines read no record from that bank, so a RUN_PAIRS never waits for it
+and has the same timing and results with or without a spread beside it. With
+``tready`` held high and no run beside it the unit sends one beat per cycle,
+an atom every four cycles. A run that reads one bank in every cycle holds back
+the spread of an atom in that bank until the run leaves it a free cycle.
+
+8.8 Firmware rules for charge spreading
+---------------------------------------
+
+The block checks only the conditions of section 5.4. Firmware also keeps the
+following rules:
+
+* Each block spreads the atoms it owns and never its halo atoms, so that
+  across a decomposed system every atom is spread by exactly one block.
+* ``SPREAD_GRID`` is written only while no handed-over SPREAD_CHARGES waits to
+  be taken, as for the run registers of section 8.3.
+* The grid unit takes every beat in the end. A FENCE, a LOAD_ATOMS or a
+  BUILD_LIST behind a spread, an error report and an abort all wait for the
+  spread's beats.
+* After an abort the grid of the node is invalid for that step. Firmware
+  resets the grid unit's sums and then has every block spread again, and it
+  hands this block a ring that holds SPREAD_CHARGES only after that reset.
+
 9. Errors, abort and interrupt
 ==============================
 
@@ -1141,7 +1339,9 @@ their contributions, but neither run counts as completed. A failed descriptor re
 descriptor of the same read. A table or atom load cut short is
 marked not loaded. An IMPORT_FORCES that fails keeps the records added before
 its failing position (section 6.6), and an EXPORT_FORCES cut short by a write
-error may have cleared accumulators that it read before the error. The ring stays stopped until an abort.
+error may have cleared accumulators that it read before the error. A SPREAD_CHARGES taken before the stop is sent in full, and the error is
+reported once its last beat has been transferred. The ring stays stopped until
+an abort.
 
 9.2 Build stop
 --------------
@@ -1177,6 +1377,15 @@ an error, clears the force accumulators, the energy and virial totals,
 returns to idle. Ring registers written while ``ABORT_BUSY`` is set are kept and
 honoured once it clears. A write burst already addressed when the abort arrives
 is completed with its strobes low.
+
+An abort stops the spread unit's reads at once and drops its queued
+SPREAD_CHARGES and every beat not yet presented on ``m_axis_grid``. A beat
+already presented stays valid until it is transferred. When a packet is then
+open, the unit presents one closing beat (section 6.10) with ``tlast`` and the
+abort bit set. A packet is open when at least one of its beats has been
+transferred and its beat with ``tlast`` has not. The abort ends only after
+the closing beat has been transferred, so the grid unit always sees the
+packet end. An abort between two packets sends no closing beat.
 
 An abort during a BUILD_LIST drains the builder's reads and writes like other
 work. The lists already written stay in memory, and no built list is held

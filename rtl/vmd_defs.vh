@@ -80,6 +80,7 @@ localparam OP_FENCE        = 8'h06;
 localparam OP_EXPORT_FORCES = 8'h07;
 localparam OP_IMPORT_FORCES = 8'h08;
 localparam OP_BUILD_LIST   = 8'h09;
+localparam OP_SPREAD_CHARGES = 8'h0A;
 
 // ----------------------------------------------------------------------------
 // Error causes
@@ -307,6 +308,31 @@ localparam GRID_CTRL_RESET = 32'h00000001;
 localparam LIST_CUTOFF2_RESET = 32'h00A3D70A;
 
 // ----------------------------------------------------------------------------
+// Charge spreading: grid register, weights, beats and tuser
+// ----------------------------------------------------------------------------
+localparam SPREAD_K_W       = 10;
+localparam SPREAD_K_MIN     = 8;
+localparam SPREAD_K_MAX     = 512;
+localparam SPREAD_GRID_W    = 30;
+localparam SPREAD_KX_LSB    = 0;
+localparam SPREAD_KY_LSB    = 10;
+localparam SPREAD_KZ_LSB    = 20;
+localparam SPREAD_GRID_RESET = 32'h02008020;
+localparam SPREAD_T_W       = 16;
+localparam SPREAD_WEIGHT_W  = 16;
+localparam SPREAD_ORDER     = 4;
+localparam SPREAD_IDX_W     = 9;
+localparam SPREAD_VAL_W     = 32;
+localparam SPREAD_VALS      = 16;
+localparam SPREAD_INDEX_W   = 27;
+localparam SPREAD_TUSER_W   = 28;
+localparam SPREAD_TU_X_LSB  = 0;
+localparam SPREAD_TU_Y_LSB  = 9;
+localparam SPREAD_TU_Z_LSB  = 18;
+localparam SPREAD_TU_ABORT_BIT = 27;
+localparam SPREAD_WINDOW    = 8;
+
+// ----------------------------------------------------------------------------
 // Register offsets
 // ----------------------------------------------------------------------------
 localparam REG_ID           = 12'h000;
@@ -354,6 +380,8 @@ localparam REG_HOME_HI      = 12'h0CC;
 localparam REG_LIST_CUTOFF2 = 12'h0D0;
 localparam REG_LIST_NLISTS  = 12'h0D4;
 localparam REG_LIST_NPAIRS  = 12'h0D8;
+localparam REG_SPREAD_GRID  = 12'h0E0;
+localparam REG_SPREAD_STALL = 12'h0E4;
 
 localparam ID_VALUE         = 32'h564D4401;
 localparam CUTOFF2_RESET    = 32'h00A3D70A;

@@ -961,7 +961,7 @@ def test_built_list_state():
     # kept through abort, LOAD_ATOMS and another descriptor's error stop
     bench.clear_stop()
     assert bench.read("LOADED") & 4
-    bench.run([image.load_atoms(buffers.atoms, REDUCED_ATOMS), image.descriptor(0x0A)])
+    bench.run([image.load_atoms(buffers.atoms, REDUCED_ATOMS), image.descriptor(0x0B)])
     assert bench.read("ERR_CAUSE") == model.CAUSE_BAD_OPCODE and bench.read("LOADED") & 4
     bench.clear_stop()
     bench.run([build.run_built_descriptor()])

@@ -14,14 +14,15 @@ from . import numeric
 DESC_BYTES  = 32
 BEAT_BYTES  = 64
 
-OP_LOAD_ATOMS    = 0x01
-OP_LOAD_TABLE    = 0x02
-OP_LOAD_TYPES    = 0x03
-OP_RUN_PAIRS     = 0x04
-OP_STORE_FORCES  = 0x05
-OP_FENCE         = 0x06
-OP_EXPORT_FORCES = 0x07
-OP_IMPORT_FORCES = 0x08
+OP_LOAD_ATOMS     = 0x01
+OP_LOAD_TABLE     = 0x02
+OP_LOAD_TYPES     = 0x03
+OP_RUN_PAIRS      = 0x04
+OP_STORE_FORCES   = 0x05
+OP_FENCE          = 0x06
+OP_EXPORT_FORCES  = 0x07
+OP_IMPORT_FORCES  = 0x08
+OP_SPREAD_CHARGES = 0x0A
 
 OPCODE_NAMES = {
     OP_LOAD_ATOMS: "LOAD_ATOMS",
@@ -32,6 +33,7 @@ OPCODE_NAMES = {
     OP_FENCE: "FENCE",
     OP_EXPORT_FORCES: "EXPORT_FORCES",
     OP_IMPORT_FORCES: "IMPORT_FORCES",
+    OP_SPREAD_CHARGES: "SPREAD_CHARGES",
 }
 
 IRQ_BIT     = 8
@@ -65,6 +67,7 @@ USED_BITS = {
     OP_FENCE: FIELD_OPCODE | (1 << IRQ_BIT),
     OP_EXPORT_FORCES: FIELD_OPCODE | (1 << CLEAR_BIT) | FIELD_COUNT | FIELD_ADDRESS | FIELD_FIRST,
     OP_IMPORT_FORCES: FIELD_OPCODE | FIELD_COUNT | FIELD_ADDRESS | FIELD_INDEX,
+    OP_SPREAD_CHARGES: FIELD_OPCODE | FIELD_COUNT | FIELD_FIRST,
 }
 HAS_ADDRESS = (OP_LOAD_ATOMS, OP_LOAD_TABLE, OP_LOAD_TYPES, OP_RUN_PAIRS, OP_STORE_FORCES, OP_EXPORT_FORCES,
                OP_IMPORT_FORCES)
@@ -133,6 +136,8 @@ class Descriptor:
         if self.opcode == OP_EXPORT_FORCES:
             return "%s first=%d count=%d address=0x%x clear=%d" % (name, self.first, self.count, self.address,
                                                                    self.clear)
+        if self.opcode == OP_SPREAD_CHARGES:
+            return "%s first=%d count=%d" % (name, self.first, self.count)
         if self.opcode == OP_IMPORT_FORCES:
             return "%s count=%d address=0x%x index=0x%x" % (name, self.count, self.address, self.index)
         return "%s arg=%d count=%d address=0x%x npairs=%d flags=0x%x" % (
@@ -186,6 +191,10 @@ def export_forces(address, first, count, clear=False):
 
 def import_forces(address, index, count):
     return descriptor(OP_IMPORT_FORCES, count=count, address=address, index=index)
+
+
+def spread_charges(first, count, extra=0):
+    return descriptor(OP_SPREAD_CHARGES, count=count, first=first, extra=extra)
 
 
 # -----------------------------------------------------------------------------

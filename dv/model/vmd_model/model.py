@@ -6,7 +6,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import build as builder, halo, image, numeric
+from . import build as builder, halo, image, numeric, spread
 
 # -----------------------------------------------------------------------------
 # Builds and registers
@@ -65,10 +65,12 @@ REGISTERS = {
     0x0D0: ("LIST_CUTOFF2", RW, 0x00A3D70A, 0xFFFFFFFF),
     0x0D4: ("LIST_NLISTS", RO, 0, 0xFFFFFFFF),
     0x0D8: ("LIST_NPAIRS", RO, 0, 0xFFFFFFFF),
+    0x0E0: ("SPREAD_GRID", RW, spread.GRID_RESET, spread.GRID_MASK),
+    0x0E4: ("SPREAD_STALL", RO, 0, 0xFFFFFFFF),
 }
 OFFSET = {name: offset for offset, (name, _, _, _) in REGISTERS.items()}
 COUNTERS = ("CNT_BUSY", "CNT_RUN", "CNT_ISSUE", "CNT_STALL_BANK", "CNT_STALL_EMPTY", "CNT_STALL_CREDIT",
-            "CNT_GAP_MAX")
+            "CNT_GAP_MAX", "SPREAD_STALL")
 
 IRQ_FENCE = 1 << 0
 IRQ_ERROR = 1 << 1
@@ -364,6 +366,15 @@ class BuiltList:
 
 
 @dataclass
+class SpreadRecord:
+    address: int                 # of the descriptor
+    first: int
+    count: int
+    grid: int                    # SPREAD_GRID as sampled
+    beats: list                  # spread.Beat, in the order sent
+
+
+@dataclass
 class ErrorRecord:
     cause: int
     address: int
@@ -508,6 +519,7 @@ class VmdModel:
         self.runs = []
         self.errors = []
         self.builds = []
+        self.spreads = []
         self.built = None
         self.list_nlists = 0
         self.list_npairs = 0
@@ -697,6 +709,12 @@ class VmdModel:
                 return CAUSE_NOT_LOADED
         if op == image.OP_IMPORT_FORCES and not self.atoms_loaded:
             return CAUSE_NOT_LOADED
+        if op == image.OP_SPREAD_CHARGES:
+            if (desc.count == 0 or desc.first >= self.atom_count or desc.count > self.atom_count - desc.first
+                    or not spread.grid_in_range(self.regs["SPREAD_GRID"])):
+                return CAUSE_RANGE
+            if not self.atoms_loaded:
+                return CAUSE_NOT_LOADED
         return CAUSE_NONE
 
     def check_build(self, desc):
@@ -732,6 +750,8 @@ class VmdModel:
             cause = self.import_forces(desc, address)
         elif op == builder.OP_BUILD_LIST:
             cause = self.build_list(desc, address)
+        elif op == image.OP_SPREAD_CHARGES:
+            cause = self.spread_charges(desc, address)
         elif op == image.OP_FENCE:
             self.completed = (self.completed + self.since_fence + 1) & MASK32
             self.since_fence = 0
@@ -931,6 +951,21 @@ class VmdModel:
             flags = np.array([[bool(flag >> axis & 1) for axis in range(3)] for _, _, flag in adds], dtype=bool)
             self.accumulators.add(atoms, force, flags)
         return cause or CAUSE_NONE
+
+    # -------------------------------------------------------------------------
+    # Charge spreading
+    # -------------------------------------------------------------------------
+    def spread_charges(self, desc, address):
+        """SPREAD_CHARGES once taken, with SPREAD_GRID as it is now.
+
+        The record holds every beat of the packet. After an abort the block
+        sends only a prefix of them, followed by spread.Beat.closing() when
+        spread.open_after() holds for the number transferred.
+        """
+        grid = self.regs["SPREAD_GRID"]
+        beats = spread.spread_beats(self.atom_frac, self.atom_charge, desc.first, desc.count, grid)
+        self.spreads.append(SpreadRecord(address, desc.first, desc.count, grid, beats))
+        return CAUSE_NONE
 
     # -------------------------------------------------------------------------
     # List build

@@ -45,6 +45,7 @@ module vmd_regs (
     home_lo,
     home_hi,
     list_cutoff2,
+    spread_grid,
     status_busy,
     status_abort_busy,
     status_stopped,
@@ -70,6 +71,7 @@ module vmd_regs (
     evt_stall_credit,
     evt_run_active,
     evt_gap_reset,
+    evt_spread_stall,
     energy_total
 );
 
@@ -91,6 +93,7 @@ module vmd_regs (
   localparam [31:0] GRID_SIZE_MASK = 32'h007F7F7F;
   localparam [31:0] GRID_CTRL_MASK = 32'h00000703;
   localparam [31:0] HOME_MASK = 32'h003F3F3F;
+  localparam [31:0] SPREAD_GRID_MASK = 32'h3FFFFFFF;
 
   input wire clk;
   input wire rst_n;
@@ -139,6 +142,7 @@ module vmd_regs (
   output wire [31:0] home_lo;
   output wire [31:0] home_hi;
   output wire [R2_W-1:0] list_cutoff2;
+  output wire [31:0] spread_grid;
 
   input wire status_busy;
   input wire status_abort_busy;
@@ -165,6 +169,7 @@ module vmd_regs (
   input wire [NUM_PIPES-1:0] evt_stall_credit;
   input wire evt_run_active;
   input wire evt_gap_reset;
+  input wire evt_spread_stall;
   input wire [ENERGY_W-1:0] energy_total;
 
   // ==========================================================================
@@ -241,7 +246,7 @@ module vmd_regs (
         REG_CNT_STALL_BANK, REG_CNT_STALL_EMPTY, REG_CNT_STALL_CREDIT, REG_CNT_GAP_MAX,
         REG_ENERGY_LO, REG_ENERGY_HI, REG_BOX_BX, REG_BOX_CX, REG_BOX_CY, REG_GRID_SIZE,
         REG_GRID_CTRL, REG_HOME_LO, REG_HOME_HI, REG_LIST_CUTOFF2, REG_LIST_NLISTS,
-        REG_LIST_NPAIRS:
+        REG_LIST_NPAIRS, REG_SPREAD_GRID, REG_SPREAD_STALL:
         is_mapped = 1'b1;
         default: is_mapped = 1'b0;
       endcase
@@ -272,6 +277,7 @@ module vmd_regs (
   wire w_home_lo = write_fire && (w_offset == REG_HOME_LO);
   wire w_home_hi = write_fire && (w_offset == REG_HOME_HI);
   wire w_list_cutoff2 = write_fire && (w_offset == REG_LIST_CUTOFF2);
+  wire w_spread_grid = write_fire && (w_offset == REG_SPREAD_GRID);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -442,6 +448,22 @@ module vmd_regs (
   assign list_cutoff2 = list_cutoff2_reg;
 
   // ==========================================================================
+  // Charge-spreading register
+  // ==========================================================================
+
+  reg [31:0] spread_grid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spread_grid_reg <= SPREAD_GRID_RESET;
+    end else if (w_spread_grid) begin
+      spread_grid_reg <= ((spread_grid_reg & w_keep) | w_new) & SPREAD_GRID_MASK;
+    end
+  end
+
+  assign spread_grid = spread_grid_reg;
+
+  // ==========================================================================
   // Interrupt, error capture and flags
   // ==========================================================================
 
@@ -496,6 +518,7 @@ module vmd_regs (
   reg [EVT_W-1:0] credit_evt_reg;
   reg             issue_any_reg;
   reg             gap_reset_reg;
+  reg             spread_evt_reg;
 
   function [EVT_W-1:0] popcount;
     input [NUM_PIPES-1:0] vector;
@@ -530,6 +553,7 @@ module vmd_regs (
       credit_evt_reg <= {EVT_W{1'b0}};
       issue_any_reg  <= 1'b0;
       gap_reset_reg  <= 1'b0;
+      spread_evt_reg <= 1'b0;
     end else begin
       busy_evt_reg   <= status_busy;
       run_evt_reg    <= evt_run_active;
@@ -539,6 +563,7 @@ module vmd_regs (
       credit_evt_reg <= popcount(evt_stall_credit);
       issue_any_reg  <= |evt_issue;
       gap_reset_reg  <= evt_gap_reset;
+      spread_evt_reg <= evt_spread_stall;
     end
   end
 
@@ -549,6 +574,7 @@ module vmd_regs (
   reg [CNT_W-1:0] cnt_bank_reg;
   reg [CNT_W-1:0] cnt_empty_reg;
   reg [CNT_W-1:0] cnt_credit_reg;
+  reg [CNT_W-1:0] cnt_spread_reg;
 
   always @(posedge clk) begin
     if (!rst_n || cnt_clear) begin
@@ -558,6 +584,7 @@ module vmd_regs (
       cnt_bank_reg   <= {CNT_W{1'b0}};
       cnt_empty_reg  <= {CNT_W{1'b0}};
       cnt_credit_reg <= {CNT_W{1'b0}};
+      cnt_spread_reg <= {CNT_W{1'b0}};
     end else begin
       cnt_busy_reg   <= sat_add(cnt_busy_reg, {{(EVT_W - 1) {1'b0}}, busy_evt_reg});
       cnt_run_reg    <= sat_add(cnt_run_reg, {{(EVT_W - 1) {1'b0}}, run_evt_reg});
@@ -565,6 +592,7 @@ module vmd_regs (
       cnt_bank_reg   <= sat_add(cnt_bank_reg, bank_evt_reg);
       cnt_empty_reg  <= sat_add(cnt_empty_reg, empty_evt_reg);
       cnt_credit_reg <= sat_add(cnt_credit_reg, credit_evt_reg);
+      cnt_spread_reg <= sat_add(cnt_spread_reg, {{(EVT_W - 1) {1'b0}}, spread_evt_reg});
     end
   end
 
@@ -672,6 +700,8 @@ module vmd_regs (
       REG_LIST_CUTOFF2: read_value = list_cutoff2_reg;
       REG_LIST_NLISTS: read_value = list_nlists;
       REG_LIST_NPAIRS: read_value = list_npairs;
+      REG_SPREAD_GRID: read_value = spread_grid_reg;
+      REG_SPREAD_STALL: read_value = cnt_spread_reg;
       default: read_value = 32'd0;
     endcase
   end

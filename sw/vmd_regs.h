@@ -53,6 +53,8 @@
 #define VMD_REG_LIST_CUTOFF2      0x0D0u
 #define VMD_REG_LIST_NLISTS       0x0D4u
 #define VMD_REG_LIST_NPAIRS       0x0D8u
+#define VMD_REG_SPREAD_GRID       0x0E0u
+#define VMD_REG_SPREAD_STALL      0x0E4u
 
 /* ----------------------------------------------------------------------------
  * Reset and fixed values
@@ -63,6 +65,7 @@
 #define VMD_GRID_SIZE_RESET       0x00010101u
 #define VMD_GRID_CTRL_RESET       0x00000001u
 #define VMD_LIST_CUTOFF2_RESET    0x00A3D70Au
+#define VMD_SPREAD_GRID_RESET     0x02008020u
 #define VMD_RING_SIZE_MIN         2u
 #define VMD_RING_SIZE_MAX         65536u
 #define VMD_RING_BASE_ALIGN       64u
@@ -138,6 +141,17 @@
 #define VMD_HOME_Z_SHIFT          16u
 #define VMD_HOME_Z_MASK           0x003F0000u
 
+/* SPREAD_GRID: charge grid points along x, y and z, 8 to 512 each */
+#define VMD_SPREAD_KX_SHIFT       0u
+#define VMD_SPREAD_KX_MASK        0x000003FFu
+#define VMD_SPREAD_KY_SHIFT       10u
+#define VMD_SPREAD_KY_MASK        0x000FFC00u
+#define VMD_SPREAD_KZ_SHIFT       20u
+#define VMD_SPREAD_KZ_MASK        0x3FF00000u
+#define VMD_SPREAD_GRID_MASK      0x3FFFFFFFu
+#define VMD_SPREAD_K_MIN          8u
+#define VMD_SPREAD_K_MAX          512u
+
 /* CNT_CTRL */
 #define VMD_CNT_CTRL_CLEAR        0x00000001u
 
@@ -185,6 +199,7 @@
 #define VMD_OP_EXPORT_FORCES      0x07u
 #define VMD_OP_IMPORT_FORCES      0x08u
 #define VMD_OP_BUILD_LIST         0x09u
+#define VMD_OP_SPREAD_CHARGES     0x0Au
 
 /* Word 0: opcode, flags and argument */
 #define VMD_DESC_OPCODE_SHIFT     0u
@@ -201,10 +216,11 @@
 
 /* Word 1: count, the list capacity in 16-bit words for BUILD_LIST. Words 2
  * and 3: address, low then high. Word 4: npairs of RUN_PAIRS or first of
- * EXPORT_FORCES. Words 4 and 5: cell table address of BUILD_LIST. Words 6
- * and 7: index list address of IMPORT_FORCES or exclusion row address of
- * BUILD_LIST, low then high. A RUN_PAIRS with VMD_DESC_BUILT keeps words 1
- * to 4 zero. */
+ * EXPORT_FORCES and SPREAD_CHARGES. Words 4 and 5: cell table address of
+ * BUILD_LIST. Words 6 and 7: index list address of IMPORT_FORCES or exclusion
+ * row address of BUILD_LIST, low then high. A RUN_PAIRS with VMD_DESC_BUILT
+ * keeps words 1 to 4 zero. A SPREAD_CHARGES uses the opcode, count and first
+ * only, and keeps every other bit zero. */
 #define VMD_DESC_COUNT_WORD       1u
 #define VMD_DESC_ADDR_LO_WORD     2u
 #define VMD_DESC_ADDR_HI_WORD     3u
@@ -270,5 +286,26 @@
 
 /* Built lists are cut into i-lists of at most this many entries */
 #define VMD_BUILT_LIST_MAX        256u
+
+/* ----------------------------------------------------------------------------
+ * Grid beats on m_axis_grid
+ * ---------------------------------------------------------------------------- */
+/* Four beats per atom, one per x plane. Value (b, c) of a beat is the signed
+ * 32-bit word 4b + c, in units of 2^-28 e, and belongs to grid point
+ * (x, (y + b) mod Ky, (z + c) mod Kz), with x, y and z taken from tuser. */
+#define VMD_GRID_BEAT_BYTES       64u
+#define VMD_GRID_BEATS_PER_ATOM   4u
+#define VMD_GRID_VALUES           16u
+#define VMD_GRID_VALUE_WORD(b, c) (4u * (b) + (c))
+#define VMD_GRID_VALUE_FRAC_BITS  28u
+
+/* tuser */
+#define VMD_GRID_TUSER_X_SHIFT    0u
+#define VMD_GRID_TUSER_X_MASK     0x000001FFu
+#define VMD_GRID_TUSER_Y_SHIFT    9u
+#define VMD_GRID_TUSER_Y_MASK     0x0003FE00u
+#define VMD_GRID_TUSER_Z_SHIFT    18u
+#define VMD_GRID_TUSER_Z_MASK     0x07FC0000u
+#define VMD_GRID_TUSER_ABORT      0x08000000u
 
 #endif /* VMD_REGS_H */

@@ -68,10 +68,12 @@ REGISTERS = [
     (0x0D0, "LIST_CUTOFF2", "RW", 0x00A3D70A, MASK32),
     (0x0D4, "LIST_NLISTS", "RO", 0, 0),
     (0x0D8, "LIST_NPAIRS", "RO", 0, 0),
+    (0x0E0, "SPREAD_GRID", "RW", 0x02008020, 0x3FFFFFFF),
+    (0x0E4, "SPREAD_STALL", "RO", 0, 0),
 ]
 OFFSET = {name: offset for offset, name, _, _, _ in REGISTERS}
 MAPPED = {offset for offset, _, _, _, _ in REGISTERS}
-UNMAPPED = [0x064, 0x068, 0x07C, 0x0A8, 0x0AC, 0x0BC, 0x0DC, 0x100, 0x7FC, 0xFFC]
+UNMAPPED = [0x064, 0x068, 0x07C, 0x0A8, 0x0AC, 0x0BC, 0x0DC, 0x0E8, 0x0FC, 0x100, 0x7FC, 0xFFC]
 
 IRQ_FENCE, IRQ_ERROR, IRQ_ABORT = 1, 2, 4
 
@@ -102,6 +104,7 @@ ENGINE_INPUTS = {
     "evt_stall_credit": 0,
     "evt_run_active": 0,
     "evt_gap_reset": 0,
+    "evt_spread_stall": 0,
     "energy_total": 0,
 }
 
@@ -270,6 +273,7 @@ async def test_reset_values(dut):
     assert int(dut.ring_tail.value) == 0
     assert int(dut.cutoff2.value) == 0x00A3D70A
     assert int(dut.class_map.value) == 0x5F3015
+    assert int(dut.spread_grid.value) == 0x02008020
     assert int(dut.irq.value) == 0
 
 
@@ -304,6 +308,7 @@ async def test_access_types(dut):
     assert int(dut.cutoff2.value) == shadow[OFFSET["CUTOFF2"]]
     assert int(dut.floor2.value) == shadow[OFFSET["FLOOR2"]]
     assert int(dut.class_map.value) == shadow[OFFSET["CLASS_MAP"]]
+    assert int(dut.spread_grid.value) == shadow[OFFSET["SPREAD_GRID"]]
 
     # Write-1-to-pulse registers read zero
     await tb.write_ok(OFFSET["CNT_CTRL"], 1)
@@ -561,7 +566,7 @@ async def test_counters(dut):
     await tb.reset()
     rng = random.Random(15)
     full = (1 << NUM_PIPES) - 1
-    expected = {"busy": 0, "run": 0, "issue": 0, "bank": 0, "empty": 0, "credit": 0}
+    expected = {"busy": 0, "run": 0, "issue": 0, "bank": 0, "empty": 0, "credit": 0, "spread": 0}
 
     await tb.write_ok(OFFSET["CNT_CTRL"], 1)
     await FallingEdge(dut.clk)
@@ -573,6 +578,7 @@ async def test_counters(dut):
             "bank": rng.getrandbits(NUM_PIPES),
             "empty": rng.getrandbits(NUM_PIPES),
             "credit": rng.getrandbits(NUM_PIPES),
+            "spread": rng.getrandbits(1),
         }
         dut.status_busy.value = events["busy"]
         dut.evt_run_active.value = events["run"]
@@ -580,11 +586,12 @@ async def test_counters(dut):
         dut.evt_stall_bank.value = events["bank"]
         dut.evt_stall_empty.value = events["empty"]
         dut.evt_stall_credit.value = events["credit"]
+        dut.evt_spread_stall.value = events["spread"]
         for name, value in events.items():
             expected[name] += value if name in ("busy", "run") else popcount(value)
         await FallingEdge(dut.clk)
     for name in ("status_busy", "evt_run_active", "evt_issue", "evt_stall_bank",
-                 "evt_stall_empty", "evt_stall_credit"):
+                 "evt_stall_empty", "evt_stall_credit", "evt_spread_stall"):
         getattr(dut, name).value = 0
     await tb.cycles(3)
     names = {
@@ -594,6 +601,7 @@ async def test_counters(dut):
         "bank": "CNT_STALL_BANK",
         "empty": "CNT_STALL_EMPTY",
         "credit": "CNT_STALL_CREDIT",
+        "spread": "SPREAD_STALL",
     }
     for key, register in names.items():
         got = await tb.read_ok(OFFSET[register])
@@ -615,15 +623,19 @@ async def test_counter_saturation(dut):
     await FallingEdge(dut.clk)
     dut.u_regs.cnt_issue_reg.value = MASK32 - 10
     dut.u_regs.cnt_busy_reg.value = MASK32 - 3
+    dut.u_regs.cnt_spread_reg.value = MASK32 - 4
     dut.evt_issue.value = full
     dut.status_busy.value = 1
+    dut.evt_spread_stall.value = 1
     await tb.cycles(10)
     await FallingEdge(dut.clk)
     dut.evt_issue.value = 0
     dut.status_busy.value = 0
+    dut.evt_spread_stall.value = 0
     await tb.cycles(3)
     assert await tb.read_ok(OFFSET["CNT_ISSUE"]) == MASK32
     assert await tb.read_ok(OFFSET["CNT_BUSY"]) == MASK32
+    assert await tb.read_ok(OFFSET["SPREAD_STALL"]) == MASK32
 
 
 @cocotb.test()
@@ -640,6 +652,7 @@ async def test_counter_clear_meets_count(dut):
         def action():
             dut.evt_issue.value = full if value else 0
             dut.status_busy.value = value
+            dut.evt_spread_stall.value = value
 
         return action
 
@@ -648,6 +661,7 @@ async def test_counter_clear_meets_count(dut):
         await FallingEdge(dut.clk)
         dut.evt_issue.value = full
         dut.status_busy.value = 1
+        dut.evt_spread_stall.value = 1
         await tb.cycles(5)
         actions = {effect + 1 + extra_cycles: events(0)}
         resp, seen = await pins.write(OFFSET["CNT_CTRL"], 1, actions=actions)
@@ -655,8 +669,10 @@ async def test_counter_clear_meets_count(dut):
         await tb.cycles(4)
         issued = int(dut.u_regs.cnt_issue_reg.value)
         busy = int(dut.u_regs.cnt_busy_reg.value)
+        stalled = int(dut.u_regs.cnt_spread_reg.value)
         assert issued == popcount(full) * extra_cycles, f"CNT_ISSUE {issued} after clear"
         assert busy == extra_cycles, f"CNT_BUSY {busy} after clear"
+        assert stalled == extra_cycles, f"SPREAD_STALL {stalled} after clear"
 
 
 def gap_model(trace):
@@ -1072,3 +1088,156 @@ async def test_list_byte_strobes(dut):
             want = reference.regs[name]
             assert resp == OKAY
             assert got == want, f"{name} strobe {strobe:04b}: reads 0x{got:08x}, expected 0x{want:08x}"
+
+
+# -----------------------------------------------------------------------------
+# Charge-spreading registers
+# -----------------------------------------------------------------------------
+SPREAD_GRID_RESET = 0x02008020
+SPREAD_GRID_BITS = 0x3FFFFFFF
+SPREAD_FIELD_LSBS = (0, 10, 20)
+SPREAD_NEIGHBOURS = ("LIST_CUTOFF2", "LIST_NLISTS", "LIST_NPAIRS", "SPREAD_STALL")
+SPREAD_GAPS = (0x0DC, 0x0E8, 0x0EC)
+
+
+def spread_grid_values(rng):
+    """Field limits on each axis, reserved bits set, walking ones and random values."""
+    values = [0, MASK32, SPREAD_GRID_BITS, 0xC0000000, SPREAD_GRID_RESET]
+    for lsb in SPREAD_FIELD_LSBS:
+        for field in (0, 1, 7, 8, 9, 31, 32, 511, 512, 513, 1023):
+            values.append(SPREAD_GRID_RESET & ~(0x3FF << lsb) | field << lsb)
+            values.append(0xC0000000 | field << lsb)
+    values += [1 << bit for bit in range(32)]
+    return values + [rng.getrandbits(32) for _ in range(16)]
+
+
+async def check_spread_reads(tb, grid, stall=0):
+    got = await tb.read_ok(OFFSET["SPREAD_GRID"])
+    assert got == grid, f"SPREAD_GRID reads 0x{got:08x}, expected 0x{grid:08x}"
+    got = await tb.read_ok(OFFSET["SPREAD_STALL"])
+    assert got == stall, f"SPREAD_STALL reads {got}, expected {stall}"
+    for offset in SPREAD_GAPS:
+        assert await tb.read(offset) == (0, SLVERR), f"0x{offset:03x} is not unmapped"
+
+
+@cocotb.test()
+async def test_spread_reset(dut):
+    """SPREAD_GRID resets to 32 points per axis and SPREAD_STALL to zero, also
+    with writes in flight and stall events running into the reset."""
+    tb = Testbench(dut)
+    await tb.reset()
+    assert int(dut.spread_grid.value) == SPREAD_GRID_RESET
+    await check_spread_reads(tb, SPREAD_GRID_RESET)
+
+    await tb.write_ok(OFFSET["SPREAD_GRID"], 0x3FF7FDFF)
+    await FallingEdge(dut.clk)
+    dut.evt_spread_stall.value = 1
+    await tb.cycles(20)
+    assert await tb.read_ok(OFFSET["SPREAD_STALL"]) > 0
+    writes = [cocotb.start_soon(tb.write(OFFSET[name], MASK32))
+              for name in ("SPREAD_GRID", "LIST_CUTOFF2")]
+    await tb.cycles(3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await tb.cycles(3)
+    for task in writes:
+        task.cancel()
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.evt_spread_stall.value = 0
+    await RisingEdge(dut.clk)
+    assert int(dut.spread_grid.value) == SPREAD_GRID_RESET
+    await check_spread_reads(tb, SPREAD_GRID_RESET)
+
+
+@cocotb.test()
+async def test_spread_grid_access(dut):
+    """Every value written to SPREAD_GRID reads back and reaches the engine with
+    bits 31:30 zero, out-of-range fields included, and the registers around it
+    are unaffected both ways."""
+    tb = Testbench(dut)
+    await tb.reset()
+    rng = random.Random(40)
+    neighbours = {name: reset for _, name, _, reset, _ in REGISTERS if name in SPREAD_NEIGHBOURS}
+    cutoff = rng.getrandbits(32)
+    await tb.write_ok(OFFSET["LIST_CUTOFF2"], cutoff)
+    neighbours["LIST_CUTOFF2"] = cutoff
+
+    grid = SPREAD_GRID_RESET
+    for count, value in enumerate(spread_grid_values(rng)):
+        await tb.write_ok(OFFSET["SPREAD_GRID"], value)
+        grid = value & SPREAD_GRID_BITS
+        assert int(dut.spread_grid.value) == grid, f"spread_grid after 0x{value:08x}"
+        assert await tb.read_ok(OFFSET["SPREAD_GRID"]) == grid, f"SPREAD_GRID after 0x{value:08x}"
+        if count % 16 == 0:
+            for name, want in neighbours.items():
+                assert await tb.read_ok(OFFSET[name]) == want, f"{name} changed"
+
+    # The counter, the neighbours and the gaps leave SPREAD_GRID alone
+    assert await tb.write(OFFSET["SPREAD_STALL"], MASK32) == OKAY
+    for offset in SPREAD_GAPS:
+        assert await tb.write(offset, rng.getrandbits(32)) == SLVERR
+    cutoff = rng.getrandbits(32)
+    await tb.write_ok(OFFSET["LIST_CUTOFF2"], cutoff)
+    assert int(dut.spread_grid.value) == grid
+    await check_spread_reads(tb, grid)
+    assert await tb.read_ok(OFFSET["LIST_CUTOFF2"]) == cutoff
+
+
+@cocotb.test()
+async def test_spread_grid_byte_strobes(dut):
+    """Every strobe pattern on SPREAD_GRID, as one transfer, changes exactly
+    the strobed bytes of bits 29:0."""
+    tb = Testbench(dut, master=False)
+    await tb.reset()
+    pins = PinDriver(dut)
+    reader = PinReader(dut)
+    rng = random.Random(41)
+    grid = SPREAD_GRID_RESET
+    for _ in range(2):
+        patterns = list(range(16))
+        rng.shuffle(patterns)
+        for strobe in patterns:
+            value = rng.getrandbits(32) | 0xC0000000
+            resp, _ = await pins.write(OFFSET["SPREAD_GRID"], value, strobe)
+            assert resp == OKAY, f"SPREAD_GRID strobe {strobe:04b} answered {resp}"
+            mask = sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
+            grid = (grid & ~mask | value & mask) & SPREAD_GRID_BITS
+            await tb.cycles(1)
+            assert int(dut.spread_grid.value) == grid, f"spread_grid after strobe {strobe:04b}"
+            got, resp = await reader.read(OFFSET["SPREAD_GRID"])
+            assert resp == OKAY
+            assert got == grid, f"strobe {strobe:04b}: reads 0x{got:08x}, expected 0x{grid:08x}"
+
+
+@cocotb.test()
+async def test_spread_stall_count(dut):
+    """SPREAD_STALL counts exactly the cycles with the stall event high, in
+    bursts and long runs, and CNT_CTRL bit 0 clears it."""
+    tb = Testbench(dut)
+    await tb.reset()
+    rng = random.Random(42)
+    await tb.write_ok(OFFSET["CNT_CTRL"], 1)
+    expected = 0
+    for round_index in range(4):
+        await FallingEdge(dut.clk)
+        for _ in range(rng.randrange(50, 400)):
+            stall = rng.random() < (0.9 if round_index == 2 else 0.3)
+            dut.evt_spread_stall.value = int(stall)
+            dut.evt_stall_bank.value = rng.getrandbits(NUM_PIPES)
+            dut.status_busy.value = rng.getrandbits(1)
+            expected += int(stall)
+            await FallingEdge(dut.clk)
+        dut.evt_spread_stall.value = 0
+        dut.evt_stall_bank.value = 0
+        dut.status_busy.value = 0
+        await tb.cycles(3)
+        got = await tb.read_ok(OFFSET["SPREAD_STALL"])
+        assert got == expected, f"round {round_index}: SPREAD_STALL {got}, expected {expected}"
+
+    # A write of CNT_CTRL without bit 0 or with byte 0 unstrobed keeps the count
+    await tb.write_ok(OFFSET["CNT_CTRL"], 0xFFFFFFFE)
+    await tb.write_ok(OFFSET["CNT_CTRL"], MASK32, strobe=0xE)
+    assert await tb.read_ok(OFFSET["SPREAD_STALL"]) == expected
+    await tb.write_ok(OFFSET["CNT_CTRL"], 1)
+    assert await tb.read_ok(OFFSET["SPREAD_STALL"]) == 0

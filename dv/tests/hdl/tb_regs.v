@@ -49,6 +49,7 @@ module tb_regs #(
     output [         31:0] home_lo,
     output [         31:0] home_hi,
     output [         31:0] list_cutoff2,
+    output [         31:0] spread_grid,
     input                  status_busy,
     input                  status_abort_busy,
     input                  status_stopped,
@@ -74,6 +75,7 @@ module tb_regs #(
     input  [NUM_PIPES-1:0] evt_stall_credit,
     input                  evt_run_active,
     input                  evt_gap_reset,
+    input                  evt_spread_stall,
     input  [         63:0] energy_total
 );
 
@@ -124,6 +126,7 @@ module tb_regs #(
       .home_lo          (home_lo),
       .home_hi          (home_hi),
       .list_cutoff2     (list_cutoff2),
+      .spread_grid      (spread_grid),
       .status_busy      (status_busy),
       .status_abort_busy(status_abort_busy),
       .status_stopped   (status_stopped),
@@ -149,6 +152,7 @@ module tb_regs #(
       .evt_stall_credit (evt_stall_credit),
       .evt_run_active   (evt_run_active),
       .evt_gap_reset    (evt_gap_reset),
+      .evt_spread_stall (evt_spread_stall),
       .energy_total     (energy_total)
   );
 

@@ -15,7 +15,10 @@ module vmd_atom_store (
     pipe_rec,
     bld_rd_valid,
     bld_rd_row,
-    bank_pos
+    bank_pos,
+    spr_rd_valid,
+    spr_rd_row,
+    bank_rec
 );
 
   parameter NUM_PIPES = 4;
@@ -47,6 +50,11 @@ module vmd_atom_store (
   input wire [NUM_BANKS*ROW_W-1:0] bld_rd_row;
   output wire [NUM_BANKS*3*POS_W-1:0] bank_pos;
 
+  // Spread reads and raw bank records
+  input wire [NUM_BANKS-1:0] spr_rd_valid;
+  input wire [NUM_BANKS*ROW_W-1:0] spr_rd_row;
+  output wire [NUM_BANKS*REC_W-1:0] bank_rec;
+
   // ==========================================================================
   // Load write decode
   // ==========================================================================
@@ -73,13 +81,13 @@ module vmd_atom_store (
       localparam integer BANK_GROUP = b & GROUP_MASK;
       localparam SLOT = b % RECS_PER_BEAT;
 
-      // Loads, gathers and builder reads never share a cycle. Should they
-      // meet, the write wins, then the builder.
+      // Loads, gathers, builder and spread reads never share a bank cycle.
+      // Should they meet, the write wins, then the builder, then the gather.
       wire bank_write = atom_wr_valid && atom_wr_mask[SLOT] &&
           ((write_base & GROUP_MASK[BANK_IDX_W-1:0]) == BANK_GROUP[BANK_IDX_W-1:0]);
-      wire bank_en = bank_write || gather_valid[b] || bld_rd_valid[b];
+      wire bank_en = bank_write || gather_valid[b] || bld_rd_valid[b] || spr_rd_valid[b];
       wire [ROW_W-1:0] read_row = bld_rd_valid[b] ? bld_rd_row[b*ROW_W+:ROW_W] :
-          gather_row[b*ROW_W+:ROW_W];
+          gather_valid[b] ? gather_row[b*ROW_W+:ROW_W] : spr_rd_row[b*ROW_W+:ROW_W];
       wire [ROW_W-1:0] bank_addr = bank_write ? write_row : read_row;
 
       vmd_ram_1rw #(
@@ -101,6 +109,8 @@ module vmd_atom_store (
       assign bank_pos[b*3*POS_W+2*POS_W+:POS_W] = bank_rdata[b*REC_W+REC_Z_LSB+:POS_W];
     end
   endgenerate
+
+  assign bank_rec = bank_rdata;
 
   // Grant stage to read stage
   always @(posedge clk) begin

@@ -37,6 +37,7 @@ class Bench:
         self.pending = deque([{} for _ in range(GATHER_LAT)])
         self.checked = 0
         self.positions_checked = 0
+        self.spread_checked = 0
         self.cycle = 0
 
     async def start(self):
@@ -59,6 +60,8 @@ class Bench:
         dut.gather_pipe.value = 0
         dut.bld_rd_valid.value = 0
         dut.bld_rd_row.value = 0
+        dut.spr_rd_valid.value = 0
+        dut.spr_rd_row.value = 0
 
     def check_records(self):
         expected = self.pending.popleft()
@@ -71,8 +74,8 @@ class Bench:
             )
             self.checked += 1
 
-    async def cycle_once(self, write=None, grants=None, rst_n=1, builds=None):
-        """write is (index, mask, data); grants maps bank to (row, pipe); builds maps bank to row."""
+    async def cycle_once(self, write=None, grants=None, rst_n=1, builds=None, spreads=None):
+        """write is (index, mask, data); grants maps bank to (row, pipe); builds and spreads map bank to row."""
         dut = self.dut
         self.check_records()
         self.idle_inputs()
@@ -100,6 +103,13 @@ class Bench:
                 rows |= row << (bank * ROW_W)
             dut.bld_rd_valid.value = valid
             dut.bld_rd_row.value = rows
+        if spreads:
+            valid = rows = 0
+            for bank, row in spreads.items():
+                valid |= 1 << bank
+                rows |= row << (bank * ROW_W)
+            dut.spr_rd_valid.value = valid
+            dut.spr_rd_row.value = rows
         dut.rst_n.value = rst_n
         await RisingEdge(dut.clk)
         if write is not None:
@@ -116,6 +126,8 @@ class Bench:
         await FallingEdge(dut.clk)
         if builds:
             self.check_positions(builds)
+        if spreads and write is None:
+            self.check_spreads(spreads, grants or {}, builds or {})
 
     def check_positions(self, builds):
         """Builder reads give x, y and z of the record on their own bank's lane."""
@@ -126,6 +138,26 @@ class Bench:
             got = bits_field(bits, bank, BANK_POS_W)
             assert got == want, f"cycle {self.cycle} bank {bank}: atom {atom} position {got}, expected {want}"
             self.positions_checked += 1
+
+    def check_spreads(self, spreads, grants, builds):
+        """A spread read gives its bank's record the next cycle, unless a builder or gather read took the bank."""
+        bits = str(self.dut.bank_rec.value)
+        for bank, row in spreads.items():
+            if bank in builds:
+                row = builds[bank]
+            elif bank in grants:
+                row = grants[bank][0]
+            atom = row * self.num_banks + bank
+            got = bits_field(bits, bank, REC_W)
+            assert got == self.records[atom], (
+                f"cycle {self.cycle} bank {bank}: atom {atom} record {got}, expected {self.records[atom]}"
+            )
+            self.spread_checked += 1
+
+    def random_spreads(self, rate, banks=None):
+        banks = range(self.num_banks) if banks is None else banks
+        rows = self.count // self.num_banks
+        return {bank: self.rng.randrange(rows) for bank in banks if self.rng.random() < rate}
 
     def random_builds(self, rate):
         rows = self.count // self.num_banks
@@ -250,4 +282,45 @@ async def test_builder_reads(dut):
         await bench.cycle_once(grants=bench.random_grants(0.8))
     await bench.drain()
     assert bench.positions_checked > 2000, f"only {bench.positions_checked} positions checked"
+    assert bench.checked > 0
+
+
+@cocotb.test()
+async def test_spread_reads(dut):
+    """Spread reads on every bank, alone and beside gathers, builder reads and loads, which take the bank first."""
+    bench = Bench(dut, seed=0xA74)
+    await bench.start()
+    await bench.load(bench.capacity)
+
+    # Alone, then in the banks that the gathers leave free
+    for rate in (0.3, 1.0):
+        for _ in range(300):
+            await bench.cycle_once(spreads=bench.random_spreads(rate))
+    for _ in range(400):
+        grants = bench.random_grants(0.5)
+        free = [bank for bank in range(bench.num_banks) if bank not in grants]
+        await bench.cycle_once(grants=grants, spreads=bench.random_spreads(0.8, free))
+    await bench.drain()
+    alone = bench.spread_checked
+
+    # Same bank as a gather or a builder read: that read wins, and the
+    # gathered records still reach their pipelines.
+    for _ in range(300):
+        await bench.cycle_once(grants=bench.random_grants(0.7), spreads=bench.random_spreads(0.9))
+    for _ in range(200):
+        await bench.cycle_once(builds=bench.random_builds(0.6), spreads=bench.random_spreads(0.9))
+    await bench.drain()
+    collided = bench.spread_checked - alone
+
+    # A load beside spread reads writes its own rows only.
+    for index in range(0, 512, RECS_PER_BEAT):
+        data = bench.rng.getrandbits(RECS_PER_BEAT * REC_W)
+        await bench.cycle_once(write=(index, (1 << RECS_PER_BEAT) - 1, data), spreads=bench.random_spreads(1.0))
+    for _ in range(200):
+        await bench.cycle_once(spreads=bench.random_spreads(1.0))
+    await bench.drain()
+
+    dut._log.info("%d spread reads checked alone, %d beside other reads", alone, collided)
+    assert alone > 2000, f"only {alone} spread reads checked alone"
+    assert collided > 2000, f"only {collided} spread reads checked beside other reads"
     assert bench.checked > 0

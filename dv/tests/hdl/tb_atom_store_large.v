@@ -15,7 +15,10 @@ module tb_atom_store_large (
     pipe_rec,
     bld_rd_valid,
     bld_rd_row,
-    bank_pos
+    bank_pos,
+    spr_rd_valid,
+    spr_rd_row,
+    bank_rec
 );
 
   `include "vmd_defs.vh"
@@ -37,6 +40,9 @@ module tb_atom_store_large (
   input wire [NUM_BANKS-1:0] bld_rd_valid;
   input wire [NUM_BANKS*ROW_W-1:0] bld_rd_row;
   output wire [NUM_BANKS*3*POS_W-1:0] bank_pos;
+  input wire [NUM_BANKS-1:0] spr_rd_valid;
+  input wire [NUM_BANKS*ROW_W-1:0] spr_rd_row;
+  output wire [NUM_BANKS*REC_W-1:0] bank_rec;
 
   vmd_atom_store #(
       .NUM_PIPES(NUM_PIPES),
@@ -54,7 +60,10 @@ module tb_atom_store_large (
       .pipe_rec     (pipe_rec),
       .bld_rd_valid (bld_rd_valid),
       .bld_rd_row   (bld_rd_row),
-      .bank_pos     (bank_pos)
+      .bank_pos     (bank_pos),
+      .spr_rd_valid (spr_rd_valid),
+      .spr_rd_row   (spr_rd_row),
+      .bank_rec     (bank_rec)
   );
 
 endmodule

@@ -23,6 +23,7 @@ module vmd_desc_engine_fv (
     grid_ctrl,
     home_lo,
     home_hi,
+    spread_grid,
     dfetch_req_ready,
     desc_valid,
     desc_data,
@@ -62,7 +63,10 @@ module vmd_desc_engine_fv (
     sweep_busy,
     store_busy,
     scatter_idle,
-    reduce_busy
+    reduce_busy,
+    spr_job_ready,
+    spr_done,
+    spr_idle
 );
 
   parameter NUM_PIPES = 4;
@@ -99,6 +103,7 @@ module vmd_desc_engine_fv (
   input logic [31:0] grid_ctrl;
   input logic [31:0] home_lo;
   input logic [31:0] home_hi;
+  input logic [31:0] spread_grid;
   input logic dfetch_req_ready;
   input logic desc_valid;
   input logic [BEAT_W-1:0] desc_data;
@@ -139,6 +144,9 @@ module vmd_desc_engine_fv (
   input logic store_busy;
   input logic scatter_idle;
   input logic reduce_busy;
+  input logic spr_job_ready;
+  input logic spr_done;
+  input logic spr_idle;
 
   // ==========================================================================
   // Design
@@ -209,6 +217,11 @@ module vmd_desc_engine_fv (
   logic                      store_clear;
   logic                      reduce_collect;
   logic                      reduce_clear;
+  logic                      spr_job_valid;
+  logic [        ATOM_W-1:0] spr_job_first;
+  logic [    ATOM_CNT_W-1:0] spr_job_count;
+  logic [ SPREAD_GRID_W-1:0] spr_job_grid;
+  logic                      spr_abort;
 
   vmd_desc_engine #(
       .NUM_PIPES(NUM_PIPES),
@@ -236,6 +249,7 @@ module vmd_desc_engine_fv (
       .grid_ctrl        (grid_ctrl),
       .home_lo          (home_lo),
       .home_hi          (home_hi),
+      .spread_grid      (spread_grid),
       .status_busy      (status_busy),
       .status_abort_busy(status_abort_busy),
       .status_stopped   (status_stopped),
@@ -331,6 +345,14 @@ module vmd_desc_engine_fv (
       .lb_nlists        (lb_nlists),
       .lb_npairs        (lb_npairs),
       .lb_idle          (lb_idle),
+      .spr_job_valid    (spr_job_valid),
+      .spr_job_ready    (spr_job_ready),
+      .spr_job_first    (spr_job_first),
+      .spr_job_count    (spr_job_count),
+      .spr_job_grid     (spr_job_grid),
+      .spr_abort        (spr_abort),
+      .spr_done         (spr_done),
+      .spr_idle         (spr_idle),
       .sweep_start      (sweep_start),
       .sweep_busy       (sweep_busy),
       .store_start      (store_start),
@@ -383,6 +405,27 @@ module vmd_desc_engine_fv (
   // The import starts from global idle
   always_comb begin
     if (!init_reg) assert (!import_active || was_active_reg || was_idle_reg);
+  end
+
+  // ==========================================================================
+  // Spread exclusion
+  // ==========================================================================
+  localparam [2:0] JS_LOAD_REQ = 3'd1;
+  localparam [2:0] JS_LOAD_WAIT = 3'd2;
+  localparam [2:0] JS_BUILD = 3'd7;
+  localparam [3:0] KIND_ATOMS = 4'd1;
+
+  logic atoms_job;
+  logic build_job;
+
+  assign atoms_job = (u_dut.u_jobs.jstate_reg == JS_LOAD_REQ ||
+      u_dut.u_jobs.jstate_reg == JS_LOAD_WAIT) && u_dut.u_jobs.load_kind_reg == KIND_ATOMS;
+  assign build_job = (u_dut.u_jobs.jstate_reg == JS_BUILD);
+
+  // No spread is taken while a LOAD_ATOMS or a BUILD_LIST executes, so the
+  // atoms cannot change under a spread
+  always_comb begin
+    if (!init_reg) assert (!(u_dut.spread_take && (atoms_job || build_job)));
   end
 
   // ==========================================================================

@@ -13,6 +13,7 @@ module vmd_desc_engine_seq_fv (
     grid_ctrl,
     home_lo,
     home_hi,
+    spread_grid,
     queue_count,
     head_kind,
     head_irq,
@@ -40,6 +41,10 @@ module vmd_desc_engine_seq_fv (
     lb_idle,
     tag_busy,
     sweep_busy,
+    spr_job_ready,
+    spr_done,
+    spr_idle,
+    cursor_hold,
     new_wins,
     new_at_once,
     new_cause,
@@ -70,6 +75,7 @@ module vmd_desc_engine_seq_fv (
   input logic [31:0] grid_ctrl;
   input logic [31:0] home_lo;
   input logic [31:0] home_hi;
+  input logic [31:0] spread_grid;
   input logic [QCNT_W-1:0] queue_count;
   input logic [KIND_W-1:0] head_kind;
   input logic head_irq;
@@ -97,6 +103,10 @@ module vmd_desc_engine_seq_fv (
   input logic lb_idle;
   input logic [1:0] tag_busy;
   input logic sweep_busy;
+  input logic spr_job_ready;
+  input logic spr_done;
+  input logic spr_idle;
+  input logic cursor_hold;
   input logic new_wins;
   input logic new_at_once;
   input logic [CAUSE_W-1:0] new_cause;
@@ -129,9 +139,15 @@ module vmd_desc_engine_seq_fv (
   logic                     run_tag;
   logic [ DESC_COUNT_W-1:0] run_nlists;
   logic [DESC_NPAIRS_W-1:0] run_npairs;
+  logic                     spr_job_valid;
+  logic [       ATOM_W-1:0] spr_job_first;
+  logic [   ATOM_CNT_W-1:0] spr_job_count;
+  logic [SPREAD_GRID_W-1:0] spr_job_grid;
+  logic                     spr_abort;
   logic                     abort_take;
   logic                     pop;
   logic                     run_start;
+  logic                     spread_take;
   logic                     start_now;
   logic                     nonrun_take;
   logic                     abort_end;
@@ -153,6 +169,7 @@ module vmd_desc_engine_seq_fv (
       .grid_ctrl        (grid_ctrl),
       .home_lo          (home_lo),
       .home_hi          (home_hi),
+      .spread_grid      (spread_grid),
       .queue_count      (queue_count),
       .head_kind        (head_kind),
       .head_irq         (head_irq),
@@ -180,6 +197,10 @@ module vmd_desc_engine_seq_fv (
       .lb_idle          (lb_idle),
       .tag_busy         (tag_busy),
       .sweep_busy       (sweep_busy),
+      .spr_job_ready    (spr_job_ready),
+      .spr_done         (spr_done),
+      .spr_idle         (spr_idle),
+      .cursor_hold      (cursor_hold),
       .new_wins         (new_wins),
       .new_at_once      (new_at_once),
       .new_cause        (new_cause),
@@ -208,9 +229,15 @@ module vmd_desc_engine_seq_fv (
       .run_tag          (run_tag),
       .run_nlists       (run_nlists),
       .run_npairs       (run_npairs),
+      .spr_job_valid    (spr_job_valid),
+      .spr_job_first    (spr_job_first),
+      .spr_job_count    (spr_job_count),
+      .spr_job_grid     (spr_job_grid),
+      .spr_abort        (spr_abort),
       .abort_take       (abort_take),
       .pop              (pop),
       .run_start        (run_start),
+      .spread_take      (spread_take),
       .start_now        (start_now),
       .nonrun_take      (nonrun_take),
       .abort_end        (abort_end),

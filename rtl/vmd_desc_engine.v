@@ -24,6 +24,7 @@ module vmd_desc_engine (
     grid_ctrl,
     home_lo,
     home_hi,
+    spread_grid,
     status_busy,
     status_abort_busy,
     status_stopped,
@@ -119,6 +120,14 @@ module vmd_desc_engine (
     lb_nlists,
     lb_npairs,
     lb_idle,
+    spr_job_valid,
+    spr_job_ready,
+    spr_job_first,
+    spr_job_count,
+    spr_job_grid,
+    spr_abort,
+    spr_done,
+    spr_idle,
     sweep_start,
     sweep_busy,
     store_start,
@@ -182,6 +191,7 @@ module vmd_desc_engine (
   input wire [31:0] grid_ctrl;
   input wire [31:0] home_lo;
   input wire [31:0] home_hi;
+  input wire [31:0] spread_grid;
 
   output wire status_busy;
   output wire status_abort_busy;
@@ -283,6 +293,15 @@ module vmd_desc_engine (
   input wire [DESC_NPAIRS_W-1:0] lb_npairs;
   input wire lb_idle;
 
+  output wire spr_job_valid;
+  input wire spr_job_ready;
+  output wire [ATOM_W-1:0] spr_job_first;
+  output wire [ATOM_CNT_W-1:0] spr_job_count;
+  output wire [SPREAD_GRID_W-1:0] spr_job_grid;
+  output wire spr_abort;
+  input wire spr_done;
+  input wire spr_idle;
+
   output wire sweep_start;
   input wire sweep_busy;
   output wire store_start;
@@ -351,6 +370,7 @@ module vmd_desc_engine (
   wire abort_take;
   wire pop;
   wire run_start;
+  wire spread_take;
   wire start_now;
   wire nonrun_take;
   wire abort_end;
@@ -434,6 +454,7 @@ module vmd_desc_engine (
       .grid_ctrl        (grid_ctrl),
       .home_lo          (home_lo),
       .home_hi          (home_hi),
+      .spread_grid      (spread_grid),
       .queue_count      (queue_count),
       .head_kind        (head_kind),
       .head_irq         (head_irq),
@@ -461,6 +482,10 @@ module vmd_desc_engine (
       .lb_idle          (lb_idle),
       .tag_busy         (tag_busy),
       .sweep_busy       (sweep_busy),
+      .spr_job_ready    (spr_job_ready),
+      .spr_done         (spr_done),
+      .spr_idle         (spr_idle),
+      .cursor_hold      (cursor_hold),
       .new_wins         (new_wins),
       .new_at_once      (new_at_once),
       .new_cause        (new_cause),
@@ -489,9 +514,15 @@ module vmd_desc_engine (
       .run_tag          (run_tag),
       .run_nlists       (run_nlists),
       .run_npairs       (run_npairs),
+      .spr_job_valid    (spr_job_valid),
+      .spr_job_first    (spr_job_first),
+      .spr_job_count    (spr_job_count),
+      .spr_job_grid     (spr_job_grid),
+      .spr_abort        (spr_abort),
       .abort_take       (abort_take),
       .pop              (pop),
       .run_start        (run_start),
+      .spread_take      (spread_take),
       .start_now        (start_now),
       .nonrun_take      (nonrun_take),
       .abort_end        (abort_end),
@@ -527,6 +558,7 @@ module vmd_desc_engine (
       .run_start     (run_start),
       .run_tag       (run_tag),
       .run_pop       (pop && head_kind == KIND_RUN),
+      .spread_pop    (spread_take),
       .head_index    (head_index),
       .tag_busy      (tag_busy),
       .tag_issue_done(tag_issue_done),

@@ -359,16 +359,18 @@ module vmd_desc_engine_fetch (
       wire is_export = (opcode == OP_EXPORT_FORCES);
       wire is_import = (opcode == OP_IMPORT_FORCES);
       wire is_build = (opcode == OP_BUILD_LIST);
+      wire is_spread = (opcode == OP_SPREAD_CHARGES);
       wire known = is_atoms || is_table || is_types || is_run || is_store || is_fence ||
-          is_export || is_import || is_build;
+          is_export || is_import || is_build || is_spread;
 
       // A run of the built list names no list of its own
       wire built_fields = is_run && option && ((|count) || (|addr) || (|npairs));
 
       // Bits reserved for every opcode, then fields the opcode does not use.
-      // The npairs field carries first for an export and the low half of the
-      // cell table address for a list build, whose exclusion table address
-      // sits in the index field.
+      // The npairs field carries first for an export or a spread and the low
+      // half of the cell table address for a list build, whose exclusion
+      // table address sits in the index field. A spread has no address, so
+      // a set address bit is a reserved bit, which outranks MISALIGNED.
       wire reserved_common = (|desc[15:DESC_EXCL_BIT+1]) || (|desc[31:23]);
       wire reserved = reserved_common || built_fields ||
           (option && !(is_run || is_build)) ||
@@ -377,9 +379,9 @@ module vmd_desc_engine_fetch (
           (desc[DESC_CLEAR_BIT] && !(is_store || is_export)) ||
           ((desc[DESC_ENERGY_BIT] || desc[DESC_VIRIAL_BIT]) && !is_run) ||
           ((|arg) && !(is_table || is_types)) ||
-          ((|count) && !(is_atoms || is_run || is_export || is_import || is_build)) ||
-          ((|addr) && is_fence) ||
-          ((|npairs) && !(is_run || is_export || is_build)) ||
+          ((|count) && !(is_atoms || is_run || is_export || is_import || is_build || is_spread)) ||
+          ((|addr) && (is_fence || is_spread)) ||
+          ((|npairs) && !(is_run || is_export || is_build || is_spread)) ||
           ((|idx_addr) && !(is_import || (is_build && option)));
       wire misaligned = (!is_fence && (|addr[BEAT_BYTES_LOG2-1:0])) ||
           (is_import && (|idx_addr[BEAT_BYTES_LOG2-1:0])) ||

@@ -22,6 +22,7 @@ module vmd_desc_engine_runs (
     run_start,
     run_tag,
     run_pop,
+    spread_pop,
     head_index,
     tag_busy,
     tag_issue_done,
@@ -44,6 +45,8 @@ module vmd_desc_engine_runs (
   localparam KIND_W = 4;
 
   localparam [KIND_W-1:0] KIND_RUN = OP_RUN_PAIRS[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_SPREAD = OP_SPREAD_CHARGES[KIND_W-1:0];
+  localparam [LIST_TAG_W-1:0] SEQ_BACK_MAX = {LIST_TAG_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -69,6 +72,7 @@ module vmd_desc_engine_runs (
   input wire run_start;
   input wire run_tag;
   input wire run_pop;
+  input wire spread_pop;
   input wire [RING_IDX_W-1:0] head_index;
   input wire [1:0] tag_busy;
   input wire [1:0] tag_issue_done;
@@ -93,6 +97,12 @@ module vmd_desc_engine_runs (
   // number, an empty list too. The queue entries behind the cursor therefore
   // hold the numbers list_seq - list_offset up to list_seq - 1, oldest at the
   // head, and a run in flight holds one of the numbers before those.
+  //
+  // A SPREAD_CHARGES takes a number too. The cursor passes it like an empty
+  // list, so that the list of a run behind it is read ahead, or it takes its
+  // number when it leaves the head with the cursor held. Spreads can leave
+  // the queue while a run still reads its list, so the cursor stops before
+  // the number of a run still reading would come round again.
   reg [QCNT_W-1:0] list_offset_reg;
   reg [LIST_TAG_W-1:0] list_seq_reg;
   reg list_valid_reg;
@@ -100,12 +110,20 @@ module vmd_desc_engine_runs (
   reg [JOB_BEATS_W-1:0] list_beats_reg;
   reg [LIST_TAG_W-1:0] list_tag_reg;
 
+  wire seq_room;
+  wire cursor_spread = (list_kind == KIND_SPREAD);
   wire list_ready_entry = cursor_enable && !list_valid_reg && (list_offset_reg < queue_count) &&
-      (list_kind == KIND_RUN) && (list_cause == CAUSE_NONE);
-  wire list_empty = (list_beats == {JOB_BEATS_W{1'b0}});
+      (list_kind == KIND_RUN || cursor_spread) && (list_cause == CAUSE_NONE) && seq_room;
+  wire list_empty = (list_beats == {JOB_BEATS_W{1'b0}}) || cursor_spread;
   wire list_advance = (list_valid_reg && list_req_ready && !drain) ||
       (list_ready_entry && list_empty);
   wire [LIST_TAG_W-1:0] head_seq = list_seq_reg - list_offset_reg;
+
+  // A spread taken at the head leaves the cursor where it is unless the
+  // cursor had passed it or passes it in the same cycle
+  wire spread_passed = (list_offset_reg != {QCNT_W{1'b0}}) || list_advance;
+  wire cursor_pop = run_pop || (spread_pop && spread_passed);
+  wire seq_step = list_advance || (spread_pop && !spread_passed);
 
   // ==========================================================================
   // Runs in flight, by tag
@@ -121,6 +139,14 @@ module vmd_desc_engine_runs (
 
   // A run completes when its last pair issues
   assign run_done = inflight_reg & accepted_reg & ~issued_reg & tag_issue_done & {2{!drain}};
+
+  // Distance back to the number of each run still reading its list
+  wire [LIST_TAG_W-1:0] run_back0 = list_seq_reg - run_seq_reg[0];
+  wire [LIST_TAG_W-1:0] run_back1 = list_seq_reg - run_seq_reg[1];
+  wire run_live0 = inflight_reg[0] && !issued_reg[0];
+  wire run_live1 = inflight_reg[1] && !issued_reg[1];
+  assign seq_room = !(run_live0 && run_back0 == SEQ_BACK_MAX) &&
+      !(run_live1 && run_back1 == SEQ_BACK_MAX);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -147,11 +173,11 @@ module vmd_desc_engine_runs (
         list_beats_reg <= list_beats;
         list_tag_reg   <= list_seq_reg;
       end
-      if (list_advance) begin
+      if (seq_step) begin
         list_seq_reg <= list_seq_reg + 1'b1;
       end
       list_offset_reg <= list_offset_reg + {{(QCNT_W - 1) {1'b0}}, list_advance} -
-          {{(QCNT_W - 1) {1'b0}}, run_pop};
+          {{(QCNT_W - 1) {1'b0}}, cursor_pop};
 
       if (run_start) begin
         inflight_reg[run_tag]  <= 1'b1;

@@ -13,6 +13,7 @@ module vmd_desc_engine_seq (
     grid_ctrl,
     home_lo,
     home_hi,
+    spread_grid,
     queue_count,
     head_kind,
     head_irq,
@@ -40,6 +41,10 @@ module vmd_desc_engine_seq (
     lb_idle,
     tag_busy,
     sweep_busy,
+    spr_job_ready,
+    spr_done,
+    spr_idle,
+    cursor_hold,
     new_wins,
     new_at_once,
     new_cause,
@@ -68,9 +73,15 @@ module vmd_desc_engine_seq (
     run_tag,
     run_nlists,
     run_npairs,
+    spr_job_valid,
+    spr_job_first,
+    spr_job_count,
+    spr_job_grid,
+    spr_abort,
     abort_take,
     pop,
     run_start,
+    spread_take,
     start_now,
     nonrun_take,
     abort_end,
@@ -94,12 +105,14 @@ module vmd_desc_engine_seq (
   localparam GUARD_W = 2;
   localparam AGE_W = 3;
 
+  localparam [KIND_W-1:0] KIND_ATOMS = OP_LOAD_ATOMS[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_RUN = OP_RUN_PAIRS[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_STORE = OP_STORE_FORCES[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_FENCE = OP_FENCE[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_EXPORT = OP_EXPORT_FORCES[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_IMPORT = OP_IMPORT_FORCES[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_BUILD = OP_BUILD_LIST[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_SPREAD = OP_SPREAD_CHARGES[KIND_W-1:0];
 
   // Grid check
   localparam XY_W = 2 * GRID_DIM_W;
@@ -133,6 +146,14 @@ module vmd_desc_engine_seq (
   localparam ST_BUILD_CELLS = 4'd14;
   localparam ST_BUILD_TAKE = 4'd15;
 
+  // Spread take, beside the sequencer
+  localparam SP_IDLE = 2'd0;
+  localparam SP_RANGE = 2'd1;
+  localparam SP_TAKE = 2'd2;
+
+  localparam [SPREAD_K_W-1:0] K_MIN = SPREAD_K_MIN;
+  localparam [SPREAD_K_W-1:0] K_MAX = SPREAD_K_MAX;
+
   input wire clk;
   input wire rst_n;
   input wire [ADDR_W-1:0] ring_base;
@@ -145,6 +166,7 @@ module vmd_desc_engine_seq (
   input wire [31:0] grid_ctrl;
   input wire [31:0] home_lo;
   input wire [31:0] home_hi;
+  input wire [31:0] spread_grid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue head, runs and jobs
@@ -177,6 +199,10 @@ module vmd_desc_engine_seq (
   input wire lb_idle;
   input wire [1:0] tag_busy;
   input wire sweep_busy;
+  input wire spr_job_ready;
+  input wire spr_done;
+  input wire spr_idle;
+  input wire cursor_hold;
 
   // Error map
   input wire new_wins;
@@ -211,9 +237,15 @@ module vmd_desc_engine_seq (
   output wire run_tag;
   output wire [DESC_COUNT_W-1:0] run_nlists;
   output wire [DESC_NPAIRS_W-1:0] run_npairs;
+  output wire spr_job_valid;
+  output wire [ATOM_W-1:0] spr_job_first;
+  output wire [ATOM_CNT_W-1:0] spr_job_count;
+  output wire [SPREAD_GRID_W-1:0] spr_job_grid;
+  output wire spr_abort;
   output wire abort_take;
   output wire pop;
   output wire run_start;
+  output wire spread_take;
   output wire start_now;
   output wire nonrun_take;
   output wire abort_end;
@@ -250,6 +282,17 @@ module vmd_desc_engine_seq (
   reg [GRID_DIM_W-1:0] cells_nz_reg;
   reg [CELLS_W-1:0] cells_reg;
 
+  // Spread take: range check in two stages, then the hand-over
+  reg [1:0] spread_state_reg;
+  reg spread_first_over_reg;
+  reg [ATOM_CNT_W-1:0] spread_room_reg;
+  reg [DESC_COUNT_W-1:0] spread_count_reg;
+  reg [ATOM_W-1:0] spread_first_reg;
+  reg [SPREAD_GRID_W-1:0] spread_grid_reg;
+  reg spread_range_err_reg;
+  reg spread_valid_reg;
+  reg solo_job_reg;
+
   // Error capture
   reg err_pending_reg;
   reg [RANK_W-1:0] err_rank_reg;
@@ -264,6 +307,8 @@ module vmd_desc_engine_seq (
   // so that COMPLETED takes a single add.
   reg [31:0] completed_reg;
   reg [31:0] fence_count_reg;
+  reg fence_fire_reg;
+  reg fence_irq_reg;
   reg [31:0] runs_started_reg;
 
   // Requests and pulses
@@ -286,6 +331,7 @@ module vmd_desc_engine_seq (
   wire head_is_run = (head_kind == KIND_RUN);
   wire head_is_export = (head_kind == KIND_EXPORT);
   wire head_is_build = (head_kind == KIND_BUILD);
+  wire head_is_spread = (head_kind == KIND_SPREAD);
   wire head_needs_atoms = (head_kind == KIND_STORE) || (head_kind == KIND_IMPORT);
 
   // An import also waits for the list cursor to stop on it with no list read
@@ -297,8 +343,17 @@ module vmd_desc_engine_seq (
   // Everything earlier has finished its effect and every write is answered
   wire global_idle = !(|inflight) && stream_idle && sched_idle && scatter_idle &&
       !reduce_busy && dma_wr_idle && imp_idle && lb_idle;
+  // The unit holds a job from the cycle after its hand-over, and its idle
+  // follows at once. A done pulse is counted before a FENCE may read the
+  // count.
+  wire spread_quiet = spr_idle && !spr_done && !spread_valid_reg;
+  wire spread_wait = ((head_kind == KIND_ATOMS) || head_is_build || (head_kind == KIND_FENCE)) &&
+      !spread_quiet;
+
+  // A spread taken before the stop is sent in full, so every drain waits
+  // for it
   wire drain_done = dma_idle && stream_idle && sched_idle && scatter_idle && !reduce_busy &&
-      imp_idle && lb_idle && (drain_age_reg >= DRAIN_MIN);
+      imp_idle && lb_idle && spread_quiet && (drain_age_reg >= DRAIN_MIN);
   wire run_may_start = head_is_run && (list_offset != {QCNT_W{1'b0}}) &&
       (prev_run_reg || global_idle) && !inflight[start_tag] && !tag_busy[start_tag];
   wire start_fire = run_valid_reg && run_ready && !drain_reg;
@@ -318,9 +373,13 @@ module vmd_desc_engine_seq (
   wire build_take = (state_reg == ST_BUILD_TAKE) && take_ready && head_is_build &&
       !range_err_reg && atoms_loaded;
   assign nonrun_take = ((state_reg == ST_IDLE) && take_ready && !head_is_run &&
-      !head_is_export && !head_is_build && !import_wait && !(head_needs_atoms && !atoms_loaded)) ||
-      export_take || build_take;
-  assign pop = run_start || nonrun_take;
+      !head_is_export && !head_is_build && !head_is_spread && !import_wait && !spread_wait &&
+      !(head_needs_atoms && !atoms_loaded)) || export_take || build_take;
+  assign pop = run_start || nonrun_take || spread_take;
+
+  // The same as a nonrun_take of a FENCE
+  wire fence_take = (state_reg == ST_IDLE) && take_ready && (head_kind == KIND_FENCE) &&
+      spread_quiet;
   assign abort_end = (state_reg == ST_ABORT_END);
 
   // ==========================================================================
@@ -389,6 +448,103 @@ module vmd_desc_engine_seq (
   );
 
   // ==========================================================================
+  // Spread take
+  // ==========================================================================
+
+  // A spread at the head is checked and taken beside runs in flight and
+  // beside any job but LOAD_ATOMS or BUILD_LIST. It leaves the executing
+  // index and the run chain as they are, so that a write error still names
+  // the job and a run after it may overlap the run before it.
+  wire spread_open = ((state_reg == ST_IDLE) || (state_reg == ST_JOB && !solo_job_reg)) &&
+      !err_pending_reg;
+  wire spread_head = head_valid && head_is_spread && (head_cause == CAUSE_NONE);
+  wire spread_check = (spread_state_reg == SP_IDLE) && spread_head && spread_open &&
+      !spread_valid_reg;
+  wire spread_refused = (spread_state_reg == SP_TAKE) && (spread_range_err_reg || !atoms_loaded);
+  wire spread_stop = (state_reg == ST_IDLE) && spread_head && spread_refused;
+
+  // The list cursor numbers the spread before it leaves. It has passed it,
+  // or it is held by a job that no run overlaps, so that the number taken
+  // at the head cannot meet the number of a run still reading its list.
+  wire spread_numbered = (list_offset != {QCNT_W{1'b0}}) || cursor_hold;
+  assign spread_take = (spread_state_reg == SP_TAKE) && spread_head && spread_open &&
+      spread_numbered && !spread_range_err_reg && atoms_loaded && spr_job_ready &&
+      !spread_valid_reg;
+
+  function axis_points_bad;
+    input [SPREAD_K_W-1:0] points;
+    begin
+      axis_points_bad = (points < K_MIN) || (points > K_MAX);
+    end
+  endfunction
+
+  wire spread_kx_bad = axis_points_bad(spread_grid_reg[SPREAD_KX_LSB+:SPREAD_K_W]);
+  wire spread_ky_bad = axis_points_bad(spread_grid_reg[SPREAD_KY_LSB+:SPREAD_K_W]);
+  wire spread_kz_bad = axis_points_bad(spread_grid_reg[SPREAD_KZ_LSB+:SPREAD_K_W]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spread_state_reg      <= SP_IDLE;
+      spread_first_over_reg <= 1'b0;
+      spread_room_reg       <= {ATOM_CNT_W{1'b0}};
+      spread_count_reg      <= {DESC_COUNT_W{1'b0}};
+      spread_first_reg      <= {ATOM_W{1'b0}};
+      spread_grid_reg       <= {SPREAD_GRID_W{1'b0}};
+      spread_range_err_reg  <= 1'b0;
+      spread_valid_reg      <= 1'b0;
+    end else begin
+      case (spread_state_reg)
+        // First below ATOM_COUNT and the room above it, as for an export.
+        // The grid is sampled here and handed over as checked.
+        SP_IDLE: begin
+          if (spread_check) begin
+            spread_first_over_reg <=
+                (head_npairs >= {{(DESC_NPAIRS_W - ATOM_CNT_W) {1'b0}}, atom_count});
+            spread_room_reg <= atom_count - head_npairs[ATOM_CNT_W-1:0];
+            spread_count_reg <= head_count;
+            spread_first_reg <= head_npairs[ATOM_W-1:0];
+            spread_grid_reg <= spread_grid[SPREAD_GRID_W-1:0];
+            spread_state_reg <= SP_RANGE;
+          end
+        end
+
+        // Count within the room, and the grid
+        SP_RANGE: begin
+          spread_range_err_reg <= spread_first_over_reg ||
+              (spread_count_reg == {DESC_COUNT_W{1'b0}}) ||
+              (spread_count_reg > {{(DESC_COUNT_W - ATOM_CNT_W) {1'b0}}, spread_room_reg}) ||
+              spread_kx_bad || spread_ky_bad || spread_kz_bad;
+          spread_state_reg <= SP_TAKE;
+        end
+
+        // A refused spread waits here for the sequencer to stop on it
+        SP_TAKE: begin
+          if (spread_take) begin
+            spread_state_reg <= SP_IDLE;
+          end
+        end
+
+        default: spread_state_reg <= SP_IDLE;
+      endcase
+
+      // The unit has room whenever a spread is taken, so the job is
+      // accepted in the next cycle
+      if (spread_take) begin
+        spread_valid_reg <= 1'b1;
+      end else if (spread_valid_reg && spr_job_ready) begin
+        spread_valid_reg <= 1'b0;
+      end
+
+      // An abort drops a job not yet handed over, as the unit drops its
+      // queued one
+      if (abort_take) begin
+        spread_state_reg <= SP_IDLE;
+        spread_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Sequencer
   // ==========================================================================
 
@@ -397,8 +553,11 @@ module vmd_desc_engine_seq (
       head_step[RING_IDX_W-1:0];
 
   // Completions since the last FENCE: runs when their last pair issues,
-  // loads and stores when done
-  wire [31:0] fence_step = {31'd0, run_done[0]} + {31'd0, run_done[1]} + {31'd0, job_done};
+  // loads and stores when done, spreads with their last beat. The unit gives
+  // no done pulse for a closing beat, so a spread that ends in a drain has
+  // been sent in full and counts.
+  wire [31:0] fence_step = {31'd0, run_done[0]} + {31'd0, run_done[1]} + {31'd0, job_done} +
+      {31'd0, spr_done};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -407,6 +566,7 @@ module vmd_desc_engine_seq (
       abort_busy_reg   <= 1'b0;
       stopped_reg      <= 1'b0;
       prev_run_reg     <= 1'b0;
+      solo_job_reg     <= 1'b0;
       guard_reg        <= {GUARD_W{1'b0}};
       drain_age_reg    <= {AGE_W{1'b0}};
       drain_reg        <= 1'b0;
@@ -422,6 +582,8 @@ module vmd_desc_engine_seq (
       err_tag_reg      <= 1'b0;
       completed_reg    <= 32'd0;
       fence_count_reg  <= 32'd1;
+      fence_fire_reg   <= 1'b0;
+      fence_irq_reg    <= 1'b0;
       runs_started_reg <= 32'd0;
       run_valid_reg    <= 1'b0;
       sweep_start_reg  <= 1'b0;
@@ -487,7 +649,7 @@ module vmd_desc_engine_seq (
               run_npairs_reg <= head_npairs;
               state_reg      <= ST_RUN_START;
             end
-          end else if (head_valid && global_idle && !import_wait) begin
+          end else if (head_valid && global_idle && !import_wait && !spread_wait) begin
             if (head_is_export) begin
               first_over_reg <= (head_npairs >= {{(DESC_NPAIRS_W - ATOM_CNT_W) {1'b0}}, atom_count});
               room_reg <= atom_count - head_npairs[ATOM_CNT_W-1:0];
@@ -503,11 +665,7 @@ module vmd_desc_engine_seq (
               err_cause_reg   <= CAUSE_NOT_LOADED;
               err_index_reg   <= head_index;
               state_reg       <= ST_ERR_WAIT;
-            end else if (head_kind == KIND_FENCE) begin
-              completed_reg   <= completed_reg + fence_count_reg;
-              fence_count_reg <= 32'd1;
-              irq_fence_reg   <= head_irq;
-            end else begin
+            end else if (head_kind != KIND_FENCE && !head_is_spread) begin
               state_reg <= ST_JOB;
             end
           end
@@ -606,6 +764,28 @@ module vmd_desc_engine_seq (
         default: state_reg <= ST_IDLE;
       endcase
 
+      // A refused spread stops at the head. RANGE ranks before NOT_LOADED.
+      // This sits outside the chain above, which is long enough already.
+      if (spread_stop) begin
+        err_pending_reg <= 1'b1;
+        err_rank_reg    <= RANK_HEAD;
+        err_cause_reg   <= spread_range_err_reg ? CAUSE_RANGE : CAUSE_NOT_LOADED;
+        err_index_reg   <= head_index;
+        state_reg       <= ST_ERR_WAIT;
+      end
+
+      // FENCE counts and interrupt, one cycle after the take, because the
+      // head decode and the COMPLETED add do not fit in one cycle. The count
+      // added holds the completions of the take cycle, and those of the next
+      // cycle go to the next FENCE.
+      fence_fire_reg <= fence_take;
+      fence_irq_reg  <= head_irq;
+      if (fence_fire_reg) begin
+        completed_reg   <= completed_reg + fence_count_reg;
+        fence_count_reg <= 32'd1 + fence_step;
+        irq_fence_reg   <= fence_irq_reg;
+      end
+
       // ----------------------------------------------------------------------
       // Descriptor taken
       // ----------------------------------------------------------------------
@@ -615,6 +795,7 @@ module vmd_desc_engine_seq (
       if (nonrun_take) begin
         exec_index_reg <= head_index;
         prev_run_reg   <= 1'b0;
+        solo_job_reg   <= (head_kind == KIND_ATOMS) || head_is_build;
       end
       if (run_start) begin
         prev_run_reg <= 1'b1;
@@ -661,7 +842,7 @@ module vmd_desc_engine_seq (
       // ----------------------------------------------------------------------
       // A ring stopped on an error still holds the failing descriptor, so it
       // stays busy while the head differs from the tail.
-      busy_reg <= (head_reg != ring_tail) || (|inflight) || abort_busy_reg ||
+      busy_reg <= (head_reg != ring_tail) || (|inflight) || abort_busy_reg || !spread_quiet ||
           (state_reg != ST_IDLE && state_reg != ST_SWEEP_START && state_reg != ST_SWEEP_WAIT &&
           state_reg != ST_STOPPED);
       gap_reset_reg <= !busy_reg || nonrun_take;
@@ -693,6 +874,11 @@ module vmd_desc_engine_seq (
   assign run_tag = run_tag_reg;
   assign run_nlists = run_nlists_reg;
   assign run_npairs = run_npairs_reg;
+  assign spr_job_valid = spread_valid_reg && !abort_take;
+  assign spr_job_first = spread_first_reg;
+  assign spr_job_count = spread_count_reg[ATOM_CNT_W-1:0];
+  assign spr_job_grid = spread_grid_reg;
+  assign spr_abort = abort_take;
   assign err_pending = err_pending_reg;
   assign err_rank = err_rank_reg;
   assign exec_index = exec_index_reg;

@@ -25,6 +25,8 @@ LIST_TAGS = 16
 SWEEP_CYCLES = 512
 GRID_SIZE_RESET = 0x00010101
 GRID_CTRL_RESET = 0x00000001
+SPREAD_GRID_RESET = 0x02008020
+SPREAD_GRID_MASK = (1 << 30) - 1
 RING_BASE = 0x0000_0012_3456_7000
 
 CAUSE_NONE = 0
@@ -118,6 +120,17 @@ class Outcome:
     stores: list = field(default_factory=list)
     fences: list = field(default_factory=list)
     builds: list = field(default_factory=list)
+    spreads: list = field(default_factory=list)
+
+
+@dataclass
+class SpreadJob:
+    first: int
+    count: int
+    grid: int
+    accepted: int
+    end: int = None
+    aborted: bool = False
 
 
 @dataclass
@@ -156,10 +169,14 @@ class Harness:
         self.build_plans = {}
         self.chained = []
         self.run_length = None
+        # Cycles the spread unit needs for a job once it sends it, four beats
+        # an atom, and a hold that keeps it from finishing, as tready held low
+        self.spread_cycles = lambda count: 4 * count + 6
+        self.spread_hold = False
         self.reset_state()
         self.regs = dict(box_x=0, box_y=0, box_z=0, box_bx=0, box_cx=0, box_cy=0, cutoff2=0x00A3D70A, floor2=0,
                          class_map=0x5F3015, grid_size=GRID_SIZE_RESET, grid_ctrl=GRID_CTRL_RESET, home_lo=0,
-                         home_hi=0)
+                         home_hi=0, spread_grid=SPREAD_GRID_RESET)
 
     def reset_state(self):
         self.fetch_jobs = deque()
@@ -197,6 +214,16 @@ class Harness:
         self.wr_outstanding = 0
         self.build = None
         self.build_log = []
+        self.load_starts = []
+        self.load_dones = []
+        self.store_dones = []
+        self.spread_jobs = deque()
+        self.spread_log = []
+        self.spread_dones = []
+        self.spread_closes = []
+        self.spread_aborts = []
+        self.spread_ready = 1
+        self.abort_seen = False
         self.drive = {}
 
     # ---------------------------------------------------------------------
@@ -234,10 +261,10 @@ class Harness:
                      "run_ready", "list_err_valid", "list_err_cause", "list_err_tag",
                      "tag_busy", "tag_issue_done", "sweep_busy", "store_busy",
                      "reduce_busy", "lb_done", "lb_err_valid", "lb_err_cause", "lb_nlists",
-                     "lb_npairs"):
+                     "lb_npairs", "spr_done"):
             getattr(dut, name).value = 0
         for name in ("dma_idle", "dma_wr_idle", "stream_idle", "sched_idle", "scatter_idle",
-                     "lb_idle"):
+                     "lb_idle", "spr_job_ready", "spr_idle"):
             getattr(dut, name).value = 1
         dut.tag_issue_done.value = 3
         dut.ring_size.value = 2
@@ -250,6 +277,7 @@ class Harness:
         dut.rst_n.value = 1
         self.reset_state()
         self.loop = cocotb.start_soon(self.run())
+        self.abort_watch = cocotb.start_soon(self.watch_abort())
 
     async def reset(self, cycles=3):
         """Reset in the middle of traffic: the neighbours reset as well."""
@@ -263,10 +291,11 @@ class Harness:
         self.reset_state()
         for name in ("desc_valid", "dma_err_valid", "list_err_valid", "aload_done", "tload_done",
                      "yload_done", "store_done", "sweep_busy", "store_busy", "reduce_busy",
-                     "tag_busy", "ring_tail_write", "abort_req", "lb_done", "lb_err_valid"):
+                     "tag_busy", "ring_tail_write", "abort_req", "lb_done", "lb_err_valid",
+                     "spr_done"):
             getattr(dut, name).value = 0
         for name in ("dma_idle", "dma_wr_idle", "stream_idle", "sched_idle", "scatter_idle",
-                     "lb_idle"):
+                     "lb_idle", "spr_job_ready", "spr_idle"):
             getattr(dut, name).value = 1
         dut.tag_issue_done.value = 3
         dut.ring_tail.value = 0
@@ -277,7 +306,7 @@ class Harness:
         dut = self.dut
         for name in ("dfetch_req_valid", "list_req_valid", "aload_req_valid", "tload_req_valid",
                      "yload_req_valid", "store_req_valid", "run_valid", "err_set",
-                     "irq_fence_set", "irq_abort_set"):
+                     "irq_fence_set", "irq_abort_set", "spr_job_valid"):
             if int(getattr(dut, name).value):
                 self.violations.append(f"{name} high in reset")
 
@@ -304,7 +333,20 @@ class Harness:
     def idle(self):
         dut = self.dut
         return (int(dut.status_busy.value) == 0 and int(dut.status_sweep.value) == 0
-                and int(dut.status_abort_busy.value) == 0 and not self.runs and self.build is None)
+                and int(dut.status_abort_busy.value) == 0 and not self.runs and self.build is None
+                and not self.spread_jobs)
+
+    async def watch_abort(self):
+        """The spread abort is a pulse in the cycle the abort is taken, before
+        the abort busy flag rises, so it is sampled at the rising edge."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.rst_n.value == 1 and dut.spr_abort.value == 1:
+                self.abort_seen = True
+                self.spread_aborts.append(self.cycle)
+                if dut.spr_job_valid.value == 1:
+                    self.violations.append(f"spread job offered with the abort at {self.cycle}")
 
     # ---------------------------------------------------------------------
     # Per-cycle behaviour
@@ -451,6 +493,9 @@ class Harness:
                     "yload": lambda: int(dut.yload_req_ntypes.value),
                 }[prefix]()
                 self.outcome.loads.append((op, addr, arg))
+                self.load_starts.append((now, prefix))
+                if prefix == "aload" and self.spread_jobs:
+                    self.violations.append(f"LOAD_ATOMS with a spread held at {now}")
                 done_at = now + self.rng.randint(*self.load_cycles)
                 if addr in self.fail_load:
                     self.pending_pulses.append((done_at, "dma", (0, client, 0)))
@@ -461,6 +506,7 @@ class Harness:
             nxt[f"{prefix}_done"] = 0
         if self.load and self.load[0] != "failed" and now >= self.load[1]:
             nxt[f"{self.load[0]}_done"] = 1
+            self.load_dones.append((now + 1, self.load[0]))
             self.load = None
 
         # Store: responses arrive some time after the job
@@ -482,6 +528,7 @@ class Harness:
         nxt["store_done"] = 0
         if self.store and self.store[0] == "ok" and now >= self.store[1]:
             nxt["store_done"] = 1
+            self.store_dones.append(now + 1)
             self.store = None
             self.wr_outstanding -= 1
             self.scatter_store = False
@@ -489,8 +536,9 @@ class Harness:
         # Streamer and scheduler
         self.step_runs(now, nxt, value, drain)
 
-        # List builder
+        # List builder and spread unit
         self.step_build(now, nxt, value)
+        self.step_spread(now, nxt, value)
 
         # Error pulses due now
         nxt["dma_err_valid"] = 0
@@ -531,6 +579,8 @@ class Harness:
                 self.violations.append(f"build started while the builder is busy at {now}")
             if self.runs_active() or self.load or self.store or self.list_jobs:
                 self.violations.append(f"build started with other work in flight at {now}")
+            if self.spread_jobs:
+                self.violations.append(f"build started with a spread held at {now}")
             plan = self.build_plans.get(fields[0], BuildPlan())
             self.outcome.builds.append(fields)
             self.build_log.append((now, fields))
@@ -562,6 +612,51 @@ class Harness:
                 self.build = None
         nxt["lb_idle"] = int(self.build is None)
 
+    def step_spread(self, now, nxt, value):
+        """The spread unit: two jobs held, the first one sending. It ignores
+        the drain, as an error never cuts a spread short. An abort drops the
+        queued job and closes the one sending a few cycles later, once the
+        hold is off, with no done pulse. Done and idle come in one cycle, so
+        the engine must not count on idle trailing done."""
+        dut = self.dut
+        if self.abort_seen:
+            self.abort_seen = False
+            while len(self.spread_jobs) > 1:
+                self.spread_jobs.pop()
+            if self.spread_jobs:
+                job = self.spread_jobs[0]
+                job.aborted = True
+                job.end = None
+        if value("spr_job_valid") and self.spread_ready:
+            job = SpreadJob(int(dut.spr_job_first.value), int(dut.spr_job_count.value),
+                            int(dut.spr_job_grid.value), now)
+            if self.load and self.load[0] == "aload":
+                self.violations.append(f"spread taken during LOAD_ATOMS at {now}")
+            if self.build is not None:
+                self.violations.append(f"spread taken during BUILD_LIST at {now}")
+            self.spread_jobs.append(job)
+            self.spread_log.append(job)
+            # A spread takes a list number in ring order, as a run does
+            self.run_number += 1
+            self.outcome.spreads.append((job.first, job.count, job.grid))
+        elif value("spr_job_valid"):
+            self.violations.append(f"spread job offered to a full unit at {now}")
+        nxt["spr_done"] = 0
+        if self.spread_jobs:
+            job = self.spread_jobs[0]
+            if job.end is None and not self.spread_hold:
+                job.end = now + (3 if job.aborted else self.spread_cycles(job.count))
+            if job.end is not None and now >= job.end:
+                self.spread_jobs.popleft()
+                if not job.aborted:
+                    nxt["spr_done"] = 1
+                    self.spread_dones.append(now + 1)
+                else:
+                    self.spread_closes.append(now + 1)
+        self.spread_ready = int(len(self.spread_jobs) < 2)
+        nxt["spr_job_ready"] = self.spread_ready
+        nxt["spr_idle"] = int(not self.spread_jobs)
+
     def beat_data(self, beat_addr):
         data = 0
         for half in range(2):
@@ -589,7 +684,8 @@ class Harness:
             run = Run(tag, nlists, npairs, now, length)
             run.set = unpack_run_set(int(getattr(dut, f"run_set{tag}").value))
             run.tilt = unpack_tilt(int(getattr(dut, f"run_set{tag}").value))
-            # List jobs count the runs since reset or abort, empty lists too
+            # List jobs count the runs and spreads since reset or abort, empty
+            # lists too
             list_tag = self.run_number % LIST_TAGS
             self.run_number += 1
             if list_beats(nlists, npairs):
@@ -707,6 +803,7 @@ class Expect:
         h = self.harness
         model = self.model
         model.regs["CLASS_MAP"] = h.regs["class_map"]
+        model.regs["SPREAD_GRID"] = h.regs["spread_grid"]
         for index in range(start, stop if stop is not None else len(descriptors)):
             desc = descriptors[index]
             addr = h.base + 32 * index
@@ -769,6 +866,10 @@ class Expect:
                 if desc.address in h.fail_store:
                     self.error = (CAUSE_AXI_WRITE, addr, index)
                     return
+            elif op == image.OP_SPREAD_CHARGES:
+                # Handed over with the grid register as sampled at the take
+                self.outcome.spreads.append((desc.first, desc.count,
+                                             h.regs["spread_grid"] & SPREAD_GRID_MASK))
             else:
                 self.completed += self.since_fence + 1
                 self.since_fence = 0
@@ -786,6 +887,7 @@ def check_outcome(h, expect, tag_origin=0):
     assert got.loads == want.loads, f"loads {got.loads} != {want.loads}"
     assert got.stores == want.stores, f"stores {got.stores} != {want.stores}"
     assert got.builds == want.builds, f"builds {got.builds} != {want.builds}"
+    assert got.spreads == want.spreads, f"spreads {got.spreads} != {want.spreads}"
     assert len(got.runs) == len(want.runs), f"{len(got.runs)} runs, expected {len(want.runs)}"
     for k, (run, expected) in enumerate(zip(got.runs, want.runs)):
         nlists, npairs, tag, run_set = run
@@ -888,7 +990,16 @@ async def test_step(dut):
 
 BAD_DESCRIPTORS = [
     ("opcode 0", image.descriptor(0x00)),
-    ("opcode 0x0A", image.descriptor(0x0A, address=0x1000)),
+    ("opcode 0x0B", image.descriptor(0x0B)),
+    ("address on a spread", image.descriptor(0x0A, address=0x1000, count=1)),
+    ("misaligned address on a spread", image.spread_charges(0, 1, extra=0x20 << 64)),
+    ("irq on a spread", image.spread_charges(0, 1, extra=1 << 8)),
+    ("clear on a spread", image.spread_charges(0, 1, extra=1 << 9)),
+    ("virial on a spread", image.spread_charges(0, 1, extra=1 << 11)),
+    ("bit 12 on a spread", image.spread_charges(0, 1, extra=1 << 12)),
+    ("arg on a spread", image.spread_charges(0, 1, extra=3 << 16)),
+    ("bit 160 on a spread", image.spread_charges(0, 1, extra=1 << 160)),
+    ("index on a spread", image.spread_charges(0, 1, extra=1 << 255)),
     ("opcode 0xFF", image.descriptor(0xFF)),
     ("reserved bit 12", image.descriptor(image.OP_FENCE, extra=1 << 12)),
     ("reserved bit 23", image.descriptor(image.OP_LOAD_ATOMS, count=10, address=ATOMS, extra=1 << 23)),
@@ -2084,3 +2195,419 @@ async def test_built_list_kept(dut):
     await h.cycles(2)
     assert dut_value(dut, "loaded") == 0
     assert (dut_value(dut, "list_nlists"), dut_value(dut, "list_npairs")) == (0, 0)
+
+
+# -----------------------------------------------------------------------------
+# Charge spreading
+# -----------------------------------------------------------------------------
+def spread_grid(kx, ky, kz):
+    return kx | ky << 10 | kz << 20
+
+
+def spread(first, count):
+    return image.spread_charges(first, count)
+
+
+# Ranges and grids against 100 atoms, with whether the checks pass them
+SPREAD_CASES = [
+    ("one atom", 0, 1, None, True),
+    ("last atom", 99, 1, None, True),
+    ("every atom", 0, 100, None, True),
+    ("range up to the last atom", 40, 60, None, True),
+    ("count 0", 0, 0, None, False),
+    ("first at ATOM_COUNT", 100, 1, None, False),
+    ("one atom past the end", 40, 61, None, False),
+    ("first + count past 2^32", (1 << 32) - 16, 32, None, False),
+    ("count past 2^32 - first", 1, (1 << 32) - 1, None, False),
+    ("first 2^32 - 1", (1 << 32) - 1, 1, None, False),
+    ("grid at 8", 0, 5, spread_grid(8, 8, 8), True),
+    ("grid at 512", 0, 5, spread_grid(512, 512, 512), True),
+    ("grid not a multiple of 4", 3, 7, spread_grid(9, 37, 511), True),
+    ("Kx 7", 0, 5, spread_grid(7, 32, 32), False),
+    ("Ky 513", 0, 5, spread_grid(32, 513, 32), False),
+    ("Kz 0", 0, 5, spread_grid(32, 32, 0), False),
+    ("Kz 1023", 0, 5, spread_grid(32, 32, 1023), False),
+    ("bad grid and bad range", 100, 1, spread_grid(8, 600, 8), False),
+]
+
+
+@cocotb.test()
+async def test_spread_checks(dut):
+    """SPREAD_CHARGES range and grid checks at their limits. A spread that
+    passes is handed over with its range and the sampled grid, and one that
+    is refused hands over nothing."""
+    h = await start(dut, seed=41)
+    for name, first, count, grid, passes in SPREAD_CASES:
+        h.set_regs(spread_grid=SPREAD_GRID_RESET if grid is None else grid)
+        ring = [image.load_atoms(ATOMS, 100), image.fence(irq=False), spread(first, count),
+                image.fence(irq=True)]
+        if passes:
+            h.place_ring(ring, size=8)
+            expect = Expect(h)
+            expect.execute(ring)
+            assert expect.error is None, f"{name}: the model refuses it"
+            h.outcome = Outcome()
+            errors_before = len(h.errors)
+            h.set_tail(len(ring))
+            await settle(h)
+            check_outcome(h, expect)
+            assert len(h.errors) == errors_before, f"{name}: error {h.errors[-1]}"
+            assert len(h.outcome.spreads) == 1
+        else:
+            expect = await expect_stop(h, ring, name, size=8, abort=False)
+            assert expect.error[0] == CAUSE_RANGE, f"{name}: the model gives {expect.error}"
+            assert not h.outcome.spreads, f"{name}: handed over"
+            assert not h.irq_fence or h.irq_fence[-1] < h.errors[-1][0]
+        await h.abort()
+        await settle(h)
+    h.set_regs(spread_grid=SPREAD_GRID_RESET)
+
+
+@cocotb.test()
+async def test_spread_not_loaded(dut):
+    """A spread needs the atoms, and RANGE ranks before NOT_LOADED. ATOM_COUNT
+    takes the count of a load that then fails, so both can be told apart."""
+    h = await start(dut, seed=42)
+    h.fail_load = {ATOMS + 0x4000}
+    expect = await expect_stop(h, [image.load_atoms(ATOMS + 0x4000, 30)], "failed atom load")
+    h.fail_load = set()
+    assert dut_value(dut, "atom_count") == 30 and dut_value(dut, "loaded") & 1 == 0
+    cases = [
+        ("not loaded", spread(0, 5), None, CAUSE_NOT_LOADED),
+        ("range before not loaded", spread(0, 31), None, CAUSE_RANGE),
+        ("grid before not loaded", spread(0, 5), spread_grid(32, 4, 32), CAUSE_RANGE),
+    ]
+    for name, desc, grid, cause in cases:
+        h.set_regs(spread_grid=SPREAD_GRID_RESET if grid is None else grid)
+        expect.error = None
+        expect.outcome = Outcome()
+        await expect_stop(h, [desc, image.fence()], name, expect=expect)
+        assert h.errors[-1][1] == cause, f"{name}: {h.errors[-1]}"
+    assert not h.spread_log
+    h.set_regs(spread_grid=SPREAD_GRID_RESET)
+
+
+@cocotb.test()
+async def test_spread_beside_work(dut):
+    """Spreads are taken beside runs in flight, a store and a table load, a
+    run after a spread overlaps the run before it, and the FENCE waits for
+    every spread and counts it."""
+    h = await start(dut, seed=43)
+    h.run_length = lambda nlists, npairs: 400
+    h.set_regs(spread_grid=spread_grid(24, 40, 64))
+    ring = setup_ring() + [
+        image.run_pairs(LIST, 8, 600),
+        spread(0, 64),
+        image.run_pairs(LIST + 0x1000, 8, 600),
+        image.store_forces(FORCES, clear=True),
+        spread(10, 20),
+        image.load_table(2, TABLE),
+        spread(30, 5),
+        image.fence(irq=True),
+    ]
+    h.place_ring(ring, size=32)
+    expect = Expect(h)
+    expect.execute(ring)
+    assert expect.error is None
+    h.set_tail(len(ring))
+    await settle(h)
+    check_outcome(h, expect)
+    run_a, run_b = h.run_log
+    first, second, third = h.spread_log
+    assert first.accepted < run_a.issue_end, "spread waited for the run before it"
+    assert run_b.start < run_a.issue_end, "the run after the spread did not overlap"
+    assert h.collects[0] < second.accepted < h.reduce_clears[0], "spread not taken beside the store"
+    table_done = [cycle for cycle, prefix in h.load_dones if prefix == "tload"][-1]
+    assert h.reduce_clears[0] < third.accepted < table_done, "spread not taken beside the load"
+    assert h.irq_fence[0] > h.spread_dones[-1], "FENCE before the last spread completed"
+    assert dut_value(dut, "completed") == expect.completed == len(ring)
+    assert dut_value(dut, "runs_started") == 2
+    h.set_regs(spread_grid=SPREAD_GRID_RESET)
+
+
+@cocotb.test()
+async def test_spread_waits(dut):
+    """A spread waits for LOAD_ATOMS and BUILD_LIST before it, and LOAD_ATOMS,
+    BUILD_LIST and FENCE after a spread wait for its last beat."""
+    h = await start(dut, seed=44)
+    h.build_plans = {BUILT: BuildPlan(nlists=3, npairs=40, cycles=30)}
+    h.set_regs(**grid_settings(builder.Grid(4, 4, 4, 1, (True, True, True), (0, 0, 0), (3, 3, 3))))
+    ring = [
+        image.load_atoms(ATOMS, 64),
+        spread(0, 64),
+        image.load_atoms(ATOMS + 0x10000, 32),
+        spread(0, 32),
+        build_list(),
+        spread(4, 8),
+        image.fence(irq=True),
+    ]
+    h.place_ring(ring, size=8)
+    expect = Expect(h)
+    expect.execute(ring)
+    assert expect.error is None
+    h.set_tail(len(ring))
+    await settle(h)
+    check_outcome(h, expect)
+    load_starts = [cycle for cycle, prefix in h.load_starts if prefix == "aload"]
+    load_dones = [cycle for cycle, prefix in h.load_dones if prefix == "aload"]
+    taken = [job.accepted for job in h.spread_log]
+    done = h.spread_dones
+    build_start = h.build_log[0][0]
+    assert taken[0] > load_dones[0], "spread before its LOAD_ATOMS completed"
+    assert load_starts[1] > done[0], "LOAD_ATOMS before the spread's last beat"
+    assert taken[1] > load_dones[1]
+    assert build_start > done[1], "BUILD_LIST before the spread's last beat"
+    assert taken[2] > build_start + 30, "spread before BUILD_LIST completed"
+    assert h.irq_fence[0] > done[2]
+    assert dut_value(dut, "completed") == expect.completed == len(ring)
+    h.set_regs(grid_size=GRID_SIZE_RESET, grid_ctrl=GRID_CTRL_RESET, home_lo=0, home_hi=0)
+
+
+@cocotb.test()
+async def test_spread_queue(dut):
+    """Two spreads back to back do not hold up the run behind them. A third
+    waits while two are held, the list of the run behind it is read ahead, and
+    that run starts once the third is taken, beside the first run."""
+    h = await start(dut, seed=45, latency=(20, 20), ready=1.0)
+    h.run_length = lambda nlists, npairs: 600
+    h.spread_hold = True
+    ring = setup_ring() + [
+        spread(0, 16),
+        spread(16, 16),
+        image.run_pairs(LIST, 4, 100),
+        spread(32, 16),
+        image.run_pairs(LIST + 0x1000, 4, 100),
+        image.fence(irq=True),
+    ]
+    h.place_ring(ring, size=16)
+    expect = Expect(h)
+    expect.execute(ring)
+    h.set_tail(len(ring))
+    await h.until(lambda: h.run_log, what="first run")
+    first_run = h.run_log[0]
+    assert len(h.spread_log) == 2
+    # The run waits only for the type table load before it
+    ready_at = max(h.spread_log[1].accepted, h.load_dones[-1][0])
+    assert first_run.start - ready_at <= 8, "the run waited behind the spreads"
+    assert h.spread_log[1].accepted < h.load_dones[-1][0], "spreads not taken beside the load"
+    await h.cycles(100)
+    assert len(h.spread_log) == 2, "a third spread was taken while two were held"
+    assert len(h.run_log) == 1, "the run behind the waiting spread started"
+    assert any(job.addr == LIST + 0x1000 for job in h.list_log), "list not read ahead"
+    assert dut_value(dut, "status_busy") == 1
+
+    h.spread_hold = False
+    await h.until(lambda: len(h.run_log) == 2, what="second run")
+    second_run = h.run_log[1]
+    third = h.spread_log[2]
+    assert third.accepted > h.spread_dones[0]
+    assert 0 < second_run.start - third.accepted <= 8
+    assert first_run.issue_end is None or second_run.start < first_run.issue_end, \
+        "the second run did not overlap the first"
+    await settle(h)
+    check_outcome(h, expect)
+    assert h.irq_fence[0] > h.spread_dones[-1]
+    assert dut_value(dut, "completed") == expect.completed == len(ring)
+
+
+@cocotb.test()
+async def test_spread_run_gap(dut):
+    """RUN_PAIRS, SPREAD_CHARGES, RUN_PAIRS with an earlier spread still
+    sending: lists are read ahead and the runs follow within 64 idle cycles."""
+    h = await start(dut, seed=46, latency=(150, 200))
+    h.run_length = lambda nlists, npairs: 30
+    ring = setup_ring() + [
+        spread(0, 60),
+        image.run_pairs(LIST, 2, 60),
+        spread(60, 2),
+        image.run_pairs(LIST + 0x1000, 2, 61),
+        image.run_pairs(LIST + 0x2000, 2, 62),
+        image.fence(irq=True),
+    ]
+    h.place_ring(ring, size=16)
+    expect = Expect(h)
+    expect.execute(ring)
+    # The loads first, so that the step is fetched in one read
+    h.set_tail(len(setup_ring()))
+    await settle(h)
+    h.set_tail(len(ring))
+    await settle(h)
+    check_outcome(h, expect)
+    runs = h.run_log
+    assert h.spread_log[1].accepted < runs[0].issue_end
+    assert h.spread_dones[0] > runs[1].start, "the earlier spread was not still sending"
+    assert all(job.accepted < runs[0].issue_end for job in h.list_log[:3])
+    gaps = [b.issue_from - a.issue_end for a, b in zip(runs, runs[1:])]
+    assert max(gaps) <= 64, f"gaps between runs {gaps}"
+    assert dut_value(dut, "completed") == len(ring)
+
+
+@cocotb.test()
+async def test_spread_error_stop(dut):
+    """An error stop lets a spread taken before it finish and reports once its
+    last beat is sent. A refused spread reports after the work before it, and
+    nothing after a failing descriptor is spread."""
+    h = await start(dut, seed=47)
+
+    # Store write error, with a spread taken while the store executes
+    h.spread_cycles = lambda count: 4 * count + 300
+    h.fail_store = {FORCES}
+    ring = setup_ring() + [image.store_forces(FORCES), spread(0, 10), image.fence()]
+    h.place_ring(ring, size=16)
+    h.set_tail(len(ring))
+    await h.until(lambda: h.errors, what="store error")
+    store_index = len(setup_ring())
+    assert h.errors[-1][1:] == (CAUSE_AXI_WRITE, RING_BASE + 32 * store_index)
+    assert dut_value(dut, "ring_head") == store_index
+    assert h.outcome.spreads == [(0, 10, SPREAD_GRID_RESET)]
+    assert h.drain_log[-1] < h.spread_dones[-1] < h.errors[-1][0], "error reported before the spread ended"
+    h.fail_store = set()
+    h.spread_cycles = lambda count: 4 * count + 6
+    await h.abort()
+    await settle(h)
+
+    # Refused while a store executes, and while a run is in flight
+    expect = Expect(h)
+    expect.execute(setup_ring())
+    expect.outcome = Outcome()
+    await expect_stop(h, [image.store_forces(FORCES), spread(0, 0), image.fence()], "count 0",
+                      expect=expect)
+    assert h.errors[-1][1] == CAUSE_RANGE and h.errors[-1][0] > h.store_dones[-1]
+    h.run_length = lambda nlists, npairs: 300
+    h.set_regs(spread_grid=spread_grid(32, 32, 513))
+    expect.error = None
+    expect.outcome = Outcome()
+    await expect_stop(h, [image.run_pairs(LIST, 4, 100), spread(0, 4)], "grid", expect=expect)
+    assert h.errors[-1][1] == CAUSE_RANGE and h.errors[-1][0] > h.run_log[-1].issue_end
+    h.set_regs(spread_grid=SPREAD_GRID_RESET)
+
+    # Nothing after a failing descriptor
+    expect.error = None
+    expect.outcome = Outcome()
+    await expect_stop(h, [image.descriptor(0x0B), spread(0, 4), image.fence()], "bad opcode",
+                      expect=expect)
+    assert not h.spread_log[1:], "spread taken after the failing descriptor"
+
+
+@cocotb.test()
+async def test_spread_abort(dut):
+    """An abort pulses the spread abort once, ends only when the unit is idle,
+    counts no spread cut short, and a clean step follows."""
+    h = await start(dut, seed=48)
+    h.run_length = lambda nlists, npairs: 2000
+    h.spread_hold = True
+    ring = setup_ring() + [spread(0, 40), spread(40, 20), image.run_pairs(LIST, 8, 600),
+                           image.fence()]
+    h.place_ring(ring, size=16)
+    h.set_tail(len(ring))
+    await h.until(lambda: h.run_log and len(h.spread_log) == 2, what="spreads and run")
+    await h.abort()
+    await h.cycles(700)
+    assert len(h.spread_aborts) == 1, f"spread aborts at {h.spread_aborts}"
+    assert h.spread_aborts[0] - h.abort_cycle in (0, 1)
+    assert not h.irq_abort, "abort ended with a spread held"
+    assert dut_value(dut, "status_abort_busy") == 1 and dut_value(dut, "status_busy") == 1
+    assert len(h.spread_jobs) == 1
+
+    h.spread_hold = False
+    await h.until(lambda: h.irq_abort, what="abort done")
+    assert not h.spread_dones and len(h.spread_closes) == 1
+    assert h.sweep_starts[-1] > h.spread_closes[0], "the drain ended before the unit was idle"
+    await settle(h)
+    assert dut_value(dut, "completed") == 0
+
+    # Clean step: the loads before the abort count at the first FENCE
+    h.place_ring([spread(5, 8), image.fence(irq=True)], size=4)
+    h.set_tail(2)
+    await settle(h)
+    assert h.outcome.spreads[-1] == (5, 8, SPREAD_GRID_RESET)
+    assert len(h.spread_log) == 3
+    assert dut_value(dut, "completed") == len(setup_ring()) + 2
+    assert not h.violations, "; ".join(h.violations[:5])
+
+
+@cocotb.test()
+async def test_spread_busy(dut):
+    """STATUS.BUSY stays set while a spread is held after the ring is empty."""
+    h = await start(dut, seed=49)
+    ring = [image.load_atoms(ATOMS, 50), image.fence(irq=False), spread(0, 50), image.fence(irq=True)]
+    h.place_ring(ring, size=8)
+    h.set_tail(2)
+    await settle(h)
+    h.set_tail(3)
+    await h.until(lambda: h.spread_log, what="spread")
+    samples = 0
+    while h.spread_jobs:
+        assert dut_value(dut, "status_busy") == 1, f"BUSY clear with a spread held at {h.cycle}"
+        assert dut_value(dut, "ring_head") == 3
+        samples += 1
+        await h.cycles(1)
+    assert samples > 150
+    await settle(h)
+    assert dut_value(dut, "completed") == 2
+    h.set_tail(4)
+    await settle(h)
+    assert dut_value(dut, "completed") == 4
+
+
+async def toggle_spread_hold(h, rng):
+    while True:
+        h.spread_hold = rng.random() < 0.3
+        await h.cycles(rng.randint(10, 200))
+
+
+@cocotb.test()
+async def test_random_spread_rings(dut):
+    """Random steps with spreads, reloads and runs, under random latency,
+    backpressure and spread unit holds."""
+    h = await start(dut, seed=300)
+    for seed in range(3):
+        rng = random.Random(500 + seed)
+        h.rng = random.Random(600 + seed)
+        h.latency = (2, rng.choice([30, 120]))
+        h.ready = rng.choice([0.5, 1.0])
+        h.run_length = lambda nlists, npairs, r=rng: r.randint(1, 120)
+        h.spread_cycles = lambda count, r=rng: 4 * count + r.randint(3, 40)
+        h.set_regs(spread_grid=spread_grid(rng.randint(8, 512), rng.randint(8, 512), rng.randint(8, 512)))
+        count = 64
+        ring = setup_ring(count)
+        for _ in range(rng.randint(10, 18)):
+            kind = rng.choice(["run", "run", "spread", "spread", "spread", "store", "fence", "table",
+                               "atoms"])
+            if kind == "run":
+                ring.append(image.run_pairs(LIST + 0x1000 * len(ring), rng.randint(0, 8),
+                                            rng.randint(0, 200)))
+            elif kind == "spread":
+                first = rng.randrange(count)
+                ring.append(spread(first, rng.randint(1, min(count - first, 24))))
+            elif kind == "store":
+                ring.append(image.store_forces(FORCES, clear=rng.random() < 0.5))
+            elif kind == "fence":
+                ring.append(image.fence(irq=rng.random() < 0.5))
+            elif kind == "table":
+                ring.append(image.load_table(rng.randrange(7), TABLE))
+            else:
+                count = rng.randint(8, 128)
+                ring.append(image.load_atoms(ATOMS + 0x10000 * len(ring), count))
+        ring.append(image.fence(irq=True))
+        h.place_ring(ring, size=32)
+        expect = Expect(h)
+        expect.execute(ring)
+        assert expect.error is None
+        holder = cocotb.start_soon(toggle_spread_hold(h, rng))
+        tail = 0
+        while tail < len(ring):
+            tail = min(len(ring), tail + rng.randint(1, 6))
+            h.set_tail(tail)
+            await h.cycles(rng.randint(0, 300))
+        holder.cancel()
+        h.spread_hold = False
+        await settle(h, limit=80000)
+        check_outcome(h, expect)
+        assert dut_value(dut, "completed") == expect.completed
+        assert len(h.irq_fence) == expect.irqs
+        assert dut_value(dut, "runs_started") == expect.runs_started
+        await h.reset()
+        dut.ring_tail.value = 0
+        await h.until(lambda: dut_value(dut, "status_sweep") == 0, what="sweep")
+    h.set_regs(spread_grid=SPREAD_GRID_RESET)

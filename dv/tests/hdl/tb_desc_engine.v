@@ -28,6 +28,7 @@ module tb_desc_engine #(
     input [31:0] grid_ctrl,
     input [31:0] home_lo,
     input [31:0] home_hi,
+    input [31:0] spread_grid,
     output status_busy,
     output status_abort_busy,
     output status_stopped,
@@ -122,7 +123,15 @@ module tb_desc_engine #(
     input [3:0] lb_err_cause,
     input [31:0] lb_nlists,
     input [31:0] lb_npairs,
-    input lb_idle
+    input lb_idle,
+    output spr_job_valid,
+    input spr_job_ready,
+    output [13:0] spr_job_first,
+    output [14:0] spr_job_count,
+    output [29:0] spr_job_grid,
+    output spr_abort,
+    input spr_done,
+    input spr_idle
 );
 
   // Halo import unit held idle, export and import outputs left unread
@@ -159,6 +168,7 @@ module tb_desc_engine #(
       .grid_ctrl(grid_ctrl),
       .home_lo(home_lo),
       .home_hi(home_hi),
+      .spread_grid(spread_grid),
       .status_busy(status_busy),
       .status_abort_busy(status_abort_busy),
       .status_stopped(status_stopped),
@@ -254,6 +264,14 @@ module tb_desc_engine #(
       .lb_nlists(lb_nlists),
       .lb_npairs(lb_npairs),
       .lb_idle(lb_idle),
+      .spr_job_valid(spr_job_valid),
+      .spr_job_ready(spr_job_ready),
+      .spr_job_first(spr_job_first),
+      .spr_job_count(spr_job_count),
+      .spr_job_grid(spr_job_grid),
+      .spr_abort(spr_abort),
+      .spr_done(spr_done),
+      .spr_idle(spr_idle),
       .sweep_start(sweep_start),
       .sweep_busy(sweep_busy),
       .store_start(store_start),

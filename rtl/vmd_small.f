@@ -49,3 +49,10 @@ vmd_list_builder_lane.v
 vmd_list_builder_pack.v
 vmd_list_builder_excl.v
 vmd_list_builder_out.v
+vmd_spread.v
+vmd_spread_read.v
+vmd_spread_out.v
+vmd_spread_calc.v
+vmd_spread_weights.v
+vmd_spread_prod.v
+vmd_spread_remainder.v

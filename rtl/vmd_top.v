@@ -61,6 +61,11 @@ module vmd_top (
     m_axi_bresp,
     m_axi_bvalid,
     m_axi_bready,
+    m_axis_grid_tvalid,
+    m_axis_grid_tready,
+    m_axis_grid_tdata,
+    m_axis_grid_tuser,
+    m_axis_grid_tlast,
     irq
 );
 
@@ -136,6 +141,13 @@ module vmd_top (
   input wire [1:0] m_axi_bresp;
   input wire m_axi_bvalid;
   output wire m_axi_bready;
+
+  // Grid stream
+  output wire m_axis_grid_tvalid;
+  input wire m_axis_grid_tready;
+  output wire [511:0] m_axis_grid_tdata;
+  output wire [27:0] m_axis_grid_tuser;
+  output wire m_axis_grid_tlast;
 
   output wire irq;
 
@@ -366,6 +378,21 @@ module vmd_top (
   wire [            NUM_BANKS*ROW_W-1:0] bld_rd_row;
   wire [          NUM_BANKS*3*POS_W-1:0] bank_pos;
 
+  // Charge spreading
+  wire [                           31:0] spread_grid;
+  wire                                   spr_job_valid;
+  wire                                   spr_job_ready;
+  wire [                     ATOM_W-1:0] spr_job_first;
+  wire [                 ATOM_CNT_W-1:0] spr_job_count;
+  wire [              SPREAD_GRID_W-1:0] spr_job_grid;
+  wire                                   spr_abort;
+  wire                                   spr_done;
+  wire                                   spr_idle;
+  wire [                  NUM_BANKS-1:0] spr_rd_valid;
+  wire [            NUM_BANKS*ROW_W-1:0] spr_rd_row;
+  wire [            NUM_BANKS*REC_W-1:0] bank_rec;
+  wire                                   evt_spread_stall;
+
   // Reduction
   wire [         NUM_PIPES*ENERGY_W-1:0] part_energy;
   wire [NUM_PIPES*VIRIAL_N*ENERGY_W-1:0] part_virial;
@@ -436,6 +463,7 @@ module vmd_top (
       .home_lo          (home_lo),
       .home_hi          (home_hi),
       .list_cutoff2     (list_cutoff2),
+      .spread_grid      (spread_grid),
       .status_busy      (status_busy),
       .status_abort_busy(status_abort_busy),
       .status_stopped   (status_stopped),
@@ -461,6 +489,7 @@ module vmd_top (
       .evt_stall_credit (evt_stall_credit),
       .evt_run_active   (evt_run_active),
       .evt_gap_reset    (evt_gap_reset),
+      .evt_spread_stall (evt_spread_stall),
       .energy_total     (energy_total)
   );
 
@@ -597,7 +626,16 @@ module vmd_top (
       .scatter_idle     (scatter_idle),
       .reduce_collect   (reduce_collect),
       .reduce_clear     (reduce_clear),
-      .reduce_busy      (reduce_busy)
+      .reduce_busy      (reduce_busy),
+      .spread_grid      (spread_grid),
+      .spr_job_valid    (spr_job_valid),
+      .spr_job_ready    (spr_job_ready),
+      .spr_job_first    (spr_job_first),
+      .spr_job_count    (spr_job_count),
+      .spr_job_grid     (spr_job_grid),
+      .spr_abort        (spr_abort),
+      .spr_done         (spr_done),
+      .spr_idle         (spr_idle)
   );
 
   // ==========================================================================
@@ -815,7 +853,10 @@ module vmd_top (
       .pipe_rec     (pipe_rec),
       .bld_rd_valid (bld_rd_valid),
       .bld_rd_row   (bld_rd_row),
-      .bank_pos     (bank_pos)
+      .bank_pos     (bank_pos),
+      .spr_rd_valid (spr_rd_valid),
+      .spr_rd_row   (spr_rd_row),
+      .bank_rec     (bank_rec)
   );
 
   // ==========================================================================
@@ -944,6 +985,34 @@ module vmd_top (
       .bld_rd_valid   (bld_rd_valid),
       .bld_rd_row     (bld_rd_row),
       .bank_pos       (bank_pos)
+  );
+
+  // ==========================================================================
+  // Charge spreading
+  // ==========================================================================
+  vmd_spread #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_spread (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_valid         (spr_job_valid),
+      .job_ready         (spr_job_ready),
+      .job_first         (spr_job_first),
+      .job_count         (spr_job_count),
+      .job_grid          (spr_job_grid),
+      .abort             (spr_abort),
+      .done              (spr_done),
+      .idle              (spr_idle),
+      .gather_valid      (gather_valid),
+      .rd_valid          (spr_rd_valid),
+      .rd_row            (spr_rd_row),
+      .bank_rec          (bank_rec),
+      .m_axis_grid_tvalid(m_axis_grid_tvalid),
+      .m_axis_grid_tready(m_axis_grid_tready),
+      .m_axis_grid_tdata (m_axis_grid_tdata),
+      .m_axis_grid_tuser (m_axis_grid_tuser),
+      .m_axis_grid_tlast (m_axis_grid_tlast),
+      .evt_stall         (evt_spread_stall)
   );
 
   // ==========================================================================

@@ -74,68 +74,77 @@ module tb_gates;
   logic [  1:0] m_axi_bresp;
   logic         m_axi_bvalid;
   logic         m_axi_bready;
+  logic         m_axis_grid_tvalid;
+  logic [511:0] m_axis_grid_tdata;
+  logic [ 27:0] m_axis_grid_tuser;
+  logic         m_axis_grid_tlast;
   logic         irq;
 
   vmd_top dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (3'd0),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (4'hF),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (3'd0),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_arsize  (m_axi_arsize),
-      .m_axi_arburst (m_axi_arburst),
-      .m_axi_arlock  (m_axi_arlock),
-      .m_axi_arcache (m_axi_arcache),
-      .m_axi_arprot  (m_axi_arprot),
-      .m_axi_arqos   (m_axi_arqos),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_rid     (m_axi_rid),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rresp   (m_axi_rresp),
-      .m_axi_rlast   (m_axi_rlast),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awlock  (m_axi_awlock),
-      .m_axi_awcache (m_axi_awcache),
-      .m_axi_awprot  (m_axi_awprot),
-      .m_axi_awqos   (m_axi_awqos),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (m_axi_awready),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
-      .m_axi_wvalid  (m_axi_wvalid),
-      .m_axi_wready  (m_axi_wready),
-      .m_axi_bid     (m_axi_bid),
-      .m_axi_bresp   (m_axi_bresp),
-      .m_axi_bvalid  (m_axi_bvalid),
-      .m_axi_bready  (m_axi_bready),
-      .irq           (irq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_awprot     (3'd0),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_wstrb      (4'hF),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_arprot     (3'd0),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_arlock      (m_axi_arlock),
+      .m_axi_arcache     (m_axi_arcache),
+      .m_axi_arprot      (m_axi_arprot),
+      .m_axi_arqos       (m_axi_arqos),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_rid         (m_axi_rid),
+      .m_axi_rdata       (m_axi_rdata),
+      .m_axi_rresp       (m_axi_rresp),
+      .m_axi_rlast       (m_axi_rlast),
+      .m_axi_rvalid      (m_axi_rvalid),
+      .m_axi_rready      (m_axi_rready),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
+      .m_axi_awlock      (m_axi_awlock),
+      .m_axi_awcache     (m_axi_awcache),
+      .m_axi_awprot      (m_axi_awprot),
+      .m_axi_awqos       (m_axi_awqos),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (m_axi_awready),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .m_axi_bid         (m_axi_bid),
+      .m_axi_bresp       (m_axi_bresp),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready),
+      .m_axis_grid_tvalid(m_axis_grid_tvalid),
+      .m_axis_grid_tready(1'b1),
+      .m_axis_grid_tdata (m_axis_grid_tdata),
+      .m_axis_grid_tuser (m_axis_grid_tuser),
+      .m_axis_grid_tlast (m_axis_grid_tlast),
+      .irq               (irq)
   );
 
   // ==========================================================================
@@ -273,6 +282,7 @@ module tb_gates;
     if ($isunknown(m_axi_awvalid)) names = {names, " m_axi_awvalid"};
     if ($isunknown(m_axi_wvalid)) names = {names, " m_axi_wvalid"};
     if ($isunknown(m_axi_bready)) names = {names, " m_axi_bready"};
+    if ($isunknown(m_axis_grid_tvalid)) names = {names, " m_axis_grid_tvalid"};
     if ($isunknown(irq)) names = {names, " irq"};
     if ($isunknown(s_axil_bresp)) names = {names, " s_axil_bresp"};
     if ($isunknown(s_axil_rresp)) names = {names, " s_axil_rresp"};
@@ -294,12 +304,13 @@ module tb_gates;
     if ($isunknown(m_axi_awqos)) names = {names, " m_axi_awqos"};
     if ($isunknown(m_axi_wstrb)) names = {names, " m_axi_wstrb"};
     if ($isunknown(m_axi_wlast)) names = {names, " m_axi_wlast"};
+    if ($isunknown(m_axis_grid_tlast)) names = {names, " m_axis_grid_tlast"};
     return names;
   endfunction
 
   function automatic logic handshakes_quiet();
     return {s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid, m_axi_arvalid,
-            m_axi_rready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, irq} === '0;
+            m_axi_rready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axis_grid_tvalid, irq} === '0;
   endfunction
 
   // ==========================================================================

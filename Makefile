@@ -39,9 +39,29 @@ VARIABLES_BEFORE := $(.VARIABLES)
 include dv/tests/tests.mk
 TEST_NAMES := $(sort $(patsubst TEST_%,%,$(filter TEST_%,$(filter-out $(VARIABLES_BEFORE),$(.VARIABLES)))))
 
-.PHONY: all venv lint test test-one elab clean
+.PHONY: all venv lint test test-one elab clean check
 
 all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Per-landing checks
+# ----------------------------------------------------------------------------
+# Elaboration, proofs and mutants run beside lint, tests and coverage. The
+# long single-solver proofs of the second lane would otherwise leave most
+# cores idle. Its log is printed once both lanes are done, followed again by
+# the test summary.
+CHECK_SIDE_LOG := $(BUILD_DIR)/check-side.log
+
+check: $(VENV_STAMP)
+	mkdir -p $(BUILD_DIR)
+	status=0; \
+	$(MAKE) --no-print-directory -k elab formal mutants > $(CHECK_SIDE_LOG) 2>&1 & side=$$!; \
+	$(MAKE) --no-print-directory -k lint test coverage || status=1; \
+	wait $$side || status=1; \
+	echo "---- elab, formal and mutants ----"; \
+	cat $(CHECK_SIDE_LOG); \
+	$(SUMMARY) $(TEST_NAMES) || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Python environment
@@ -227,7 +247,7 @@ synth_platform_check = $(if $(wildcard $(SYNTH_PLATFORM)/config.mk),,\
 # Units of vmd_top, the parameters of each build and those each unit takes
 SYNTH_UNITS := vmd_regs vmd_desc_engine vmd_dma vmd_list_streamer vmd_gather_sched \
                vmd_atom_store vmd_force_pipe vmd_scatter vmd_reduce vmd_halo_import \
-               vmd_list_builder
+               vmd_list_builder vmd_spread
 
 SYNTH_PARAMS_small := NUM_PIPES=4 NUM_BANKS=8 MAX_ATOMS=4096
 SYNTH_PARAMS_large := NUM_PIPES=16 NUM_BANKS=32 MAX_ATOMS=16384
@@ -243,6 +263,7 @@ UNIT_PARAMS_vmd_scatter       := NUM_PIPES NUM_BANKS
 UNIT_PARAMS_vmd_reduce        := NUM_PIPES
 UNIT_PARAMS_vmd_halo_import   :=
 UNIT_PARAMS_vmd_list_builder  := NUM_BANKS MAX_ATOMS
+UNIT_PARAMS_vmd_spread        := NUM_BANKS
 
 unit_build  = $(word 1,$(subst -, ,$(1)))
 unit_module = $(word 2,$(subst -, ,$(1)))
@@ -299,7 +320,7 @@ $(addprefix synth-run-,$(SYNTH_UNIT_NAMES)): synth-run-%:
 PNR_DIR       := $(BUILD_DIR)/pnr
 PNR_UNITS     := vmd_force_pipe vmd_list_streamer vmd_scatter vmd_dma vmd_atom_store \
                  vmd_desc_engine vmd_gather_sched large-vmd_gather_sched vmd_regs vmd_reduce \
-                 vmd_halo_import vmd_list_builder
+                 vmd_halo_import vmd_list_builder vmd_spread
 PNR_JOBS      ?= 2
 
 # Budget of one proof, for a unit with kept modules that of each module

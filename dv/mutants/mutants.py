@@ -58,6 +58,9 @@ CONTROL = {
     "vmd_scatter": "scatter",
     "vmd_fifo": "prim_fifo",
     "vmd_rr_arb": "prim_arb",
+    "vmd_spread": "top_spread",
+    "vmd_spread_read": "top_spread",
+    "vmd_spread_out": "top_spread",
 }
 DATAPATH = {
     "vmd_list_builder_filter": "list_builder_filter",
@@ -70,6 +73,10 @@ DATAPATH = {
     "vmd_halo_import": "halo_import",
     "vmd_reduce": "reduce",
     "vmd_atom_store": "atom_store",
+    "vmd_spread_calc": "spread_calc",
+    "vmd_spread_weights": "spread_calc",
+    "vmd_spread_prod": "spread_calc",
+    "vmd_spread_remainder": "spread_calc",
 }
 
 # Fixed operator list: (name, pattern, replacement)
@@ -97,12 +104,14 @@ SKIP = re.compile(
 
 
 def unit_of(path):
+    """Kind and test of the longest unit prefix that names the file."""
     stem = Path(path).stem
+    best = (0, None, None)
     for table, kind in ((CONTROL, "control"), (DATAPATH, "datapath")):
         for prefix, test in table.items():
-            if stem == prefix or stem.startswith(prefix + "_"):
-                return kind, test
-    return None, None
+            if (stem == prefix or stem.startswith(prefix + "_")) and len(prefix) > best[0]:
+                best = (len(prefix), kind, test)
+    return best[1], best[2]
 
 
 def changed_lines(path, since):

@@ -42,3 +42,5 @@ checkers/vmd_list_builder_lane_chk.sv
 checkers/vmd_list_builder_pack_chk.sv
 checkers/vmd_list_builder_walk_chk.sv
 checkers/vmd_list_builder_chunks_chk.sv
+checkers/vmd_spread_chk.sv
+checkers/vmd_spread_calc_chk.sv

@@ -24,7 +24,12 @@ FORMAL_RUNS := \
   vmd_scatter-queue_b4 \
   vmd_scatter-cover_b2 \
   vmd_list_builder_pack-capacity_b4 \
-  vmd_list_builder_pack-entries_b4
+  vmd_list_builder_pack-entries_b4 \
+  vmd_spread-bank_b8 \
+  vmd_spread-hold_b8 \
+  vmd_spread_calc-flow \
+  vmd_spread_calc-sum \
+  vmd_spread_calc-cover
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 

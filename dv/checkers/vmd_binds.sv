@@ -805,3 +805,45 @@ bind vmd_list_builder_chunks vmd_list_builder_chunks_chk #(
     .range_ready  (range_ready),
     .range_release(range_release)
 );
+
+bind vmd_spread vmd_spread_chk #(
+    .NUM_BANKS(NUM_BANKS)
+) u_vmd_spread_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .job_valid         (job_valid),
+    .job_ready         (job_ready),
+    .job_first         (job_first),
+    .job_count         (job_count),
+    .job_grid          (job_grid),
+    .abort             (abort),
+    .done              (done),
+    .idle              (idle),
+    .gather_valid      (gather_valid),
+    .rd_valid          (rd_valid),
+    .rd_row            (rd_row),
+    .m_axis_grid_tvalid(m_axis_grid_tvalid),
+    .m_axis_grid_tready(m_axis_grid_tready),
+    .m_axis_grid_tdata (m_axis_grid_tdata),
+    .m_axis_grid_tuser (m_axis_grid_tuser),
+    .m_axis_grid_tlast (m_axis_grid_tlast),
+    .evt_stall         (evt_stall)
+);
+
+bind vmd_spread_calc vmd_spread_calc_chk u_vmd_spread_calc_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .advance  (advance),
+    .flush    (flush),
+    .in_valid (in_valid),
+    .in_pos   (in_pos),
+    .in_charge(in_charge),
+    .in_plane (in_plane),
+    .in_grid  (in_grid),
+    .in_last  (in_last),
+    .out_valid(out_valid),
+    .out_data (out_data),
+    .out_index(out_index),
+    .out_last (out_last),
+    .busy     (busy)
+);

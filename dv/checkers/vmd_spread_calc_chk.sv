@@ -23,7 +23,7 @@ module vmd_spread_calc_chk (
   `include "vmd_defs.vh"
 
   localparam DEPTH = 64;
-  localparam longint WEIGHT_MAX = 43692;
+  localparam longint WEIGHT_MAX = 43691;
   localparam KEY_W = 3 * POS_W + CHARGE_W + SPREAD_GRID_W;
 
   input logic clk;

@@ -254,7 +254,7 @@ def follow(args):
 
 def copy_tree(destination, row=None):
     shutil.rmtree(destination, ignore_errors=True)
-    shutil.copytree(ROOT, destination, ignore=shutil.ignore_patterns(".git", "build"))
+    shutil.copytree(ROOT, destination, ignore=shutil.ignore_patterns(".git", "build", "build-*"))
     if row is None:
         return True
     target = destination / row["file"]

@@ -225,10 +225,12 @@ module vmd_desc_engine_fetch (
       alloc_reg <= alloc_reg - alloc_drop;
 
       case (fstate_reg)
+        // Wait here for descriptors handed over instead of polling, so that
+        // a fetch follows its doorbell by a fixed delay whatever came before
         FS_IDLE: begin
           err_seen_reg  <= 1'b0;
           err_quiet_reg <= 2'd0;
-          if (enable && !halt_reg && !drain) begin
+          if (enable && !halt_reg && !drain && (ring_tail != fetch_index_reg)) begin
             fstate_reg <= FS_CALC_A;
           end
         end

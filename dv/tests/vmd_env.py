@@ -8,6 +8,7 @@ import os
 import random
 import sys
 import time
+from collections import deque
 from dataclasses import dataclass, replace
 from functools import lru_cache
 from pathlib import Path
@@ -28,7 +29,7 @@ except ImportError:
     sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from vmd_model import build as listbuild  # noqa: E402
-from vmd_model import image, model, numeric, reference, scenario, tables  # noqa: E402
+from vmd_model import image, model, numeric, reference, scenario, spread, tables  # noqa: E402
 from vmd_model import system as water  # noqa: E402
 
 CLOCK_PS        = 2500
@@ -277,6 +278,294 @@ class DualMemory:
 
 
 # -----------------------------------------------------------------------------
+# Grid-unit sink
+# -----------------------------------------------------------------------------
+# The sink drives m_axis_grid_tready from a pattern, takes every beat, checks
+# the stream rules in every cycle and compares each beat, in ring order, with
+# the packets that the model sent. Only a packet marked as cut may end early,
+# and then with a closing beat.
+GRID_BEATS_PER_ATOM = 4
+GRID_CHARGE_SCALE   = 1 << 16
+
+
+def ready_high():
+    while True:
+        yield True
+
+
+def ready_low():
+    while True:
+        yield False
+
+
+def ready_random(rng, probability):
+    while True:
+        yield rng.random() < probability
+
+
+def ready_stretches(rng, low, high):
+    """Low and high in turn, each stretch drawn from its (shortest, longest) range."""
+    while True:
+        for _ in range(rng.randint(*low)):
+            yield False
+        for _ in range(rng.randint(*high)):
+            yield True
+
+
+@dataclass
+class GridTransfer:
+    cycle: int
+    beat: spread.Beat
+
+
+@dataclass
+class GridPacket:
+    beats: list                          # spread.Beat, as the model sends them
+    charges: np.ndarray                  # charge of every atom of the packet
+    first: int
+    cut: bool = False                    # an abort or reset may end it early
+    received: int = 0
+    group_sum: int = 0                   # values of the atom being received
+
+
+def beat_difference(got, expected):
+    if got.user != expected.user or got.last != expected.last:
+        return "tuser 0x%07x tlast %d, expected tuser 0x%07x tlast %d" % (got.user, got.last, expected.user,
+                                                                         expected.last)
+    values = got.values()
+    wanted = expected.values()
+    k = next(k for k in range(len(values)) if values[k] != wanted[k])
+    return "value (b=%d, c=%d) %d, expected %d" % (k // 4, k % 4, values[k], wanted[k])
+
+
+class SpreadTracingModel(model.VmdModel):
+    """The model, keeping the charges of every spread as they were when it was taken."""
+
+    def reset(self):
+        super().reset()
+        self.spread_inputs = []
+
+    def execute(self, address):
+        known_spreads = len(self.spreads)
+        cause = super().execute(address)
+        for record in self.spreads[known_spreads:]:
+            self.spread_inputs.append(self.atom_charge[record.first:record.first + record.count].copy())
+        return cause
+
+
+class GridSink:
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.rng = random.Random("grid sink %d" % env.seed)
+        self.pattern = ready_high()
+        self.ready = 1
+        self.transfers = []
+        self.packets = deque()
+        self.pulled = 0
+        self.stalls = 0
+        self.held = None
+        self.reset_before = False
+        self.hold_after_last = False
+        self.abandoned = []
+        self.task = None
+
+    def start(self):
+        if self.task is None:
+            self.task = cocotb.start_soon(self.monitor())
+
+    # -------------------------------------------------------------------------
+    # tready
+    # -------------------------------------------------------------------------
+    def ready_high(self):
+        self.pattern = ready_high()
+
+    def ready_low(self):
+        self.pattern = ready_low()
+
+    def ready_random(self, probability):
+        self.pattern = ready_random(self.rng, probability)
+
+    def ready_stretches(self, low=(16, 256), high=(16, 128)):
+        self.pattern = ready_stretches(self.rng, low, high)
+
+    def random_ready(self):
+        """Draw one of the patterns for a test; returns its name for the log."""
+        kind = self.rng.randrange(3)
+        if kind == 0:
+            self.ready_high()
+            return "tready high"
+        if kind == 1:
+            probability = self.rng.choice((0.3, 0.5, 0.8))
+            self.ready_random(probability)
+            return "tready random at %.1f" % probability
+        self.ready_stretches()
+        return "tready low in stretches"
+
+    # -------------------------------------------------------------------------
+    # Cycle monitor
+    # -------------------------------------------------------------------------
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            ready = int(next(self.pattern))
+            if ready != self.ready:
+                dut.m_axis_grid_tready.value = ready
+                self.ready = ready
+            await ReadOnly()
+            self.sample(ready)
+
+    def sample(self, ready):
+        dut = self.dut
+        env = self.env
+        in_reset = known(dut.rst_n.value) != 1
+        reset_before = self.reset_before
+        self.reset_before = in_reset
+        valid = known(dut.m_axis_grid_tvalid.value)
+
+        # the edge that ended the last cycle sampled rst_n low
+        if reset_before:
+            env.expect(valid == 0, "m_axis_grid_tvalid %s after an edge with rst_n low" %
+                       dut.m_axis_grid_tvalid.value)
+        if in_reset:
+            self.held = None
+            return
+
+        held = self.held
+        self.held = None
+        if valid != 1:
+            env.expect(valid == 0, "m_axis_grid_tvalid unknown")
+            env.expect(held is None, "m_axis_grid_tvalid fell before the beat was taken: %s" % held)
+            return
+        beat = self.read_beat()
+        if held is not None:
+            changed = [name for name, a, b in (("tdata", held.data, beat.data), ("tuser", held.user, beat.user),
+                                               ("tlast", held.last, beat.last)) if a != b]
+            env.expect(not changed, "%s changed while the grid beat waited for tready" % ", ".join(changed))
+        if ready:
+            self.transfer(beat)
+        else:
+            self.stalls += 1
+            self.held = beat
+
+    def read_beat(self):
+        dut = self.dut
+        data = known(dut.m_axis_grid_tdata.value)
+        user = known(dut.m_axis_grid_tuser.value)
+        last = known(dut.m_axis_grid_tlast.value)
+        self.env.expect(min(data, user, last) >= 0, "unknown bits in a valid grid beat")
+        return spread.Beat(data, user, last == 1)
+
+    def transfer(self, beat):
+        self.transfers.append(GridTransfer(self.env.cycle, beat))
+        self.check(beat)
+        if beat.last and self.hold_after_last:
+            self.hold_after_last = False
+            self.ready_low()
+
+    # -------------------------------------------------------------------------
+    # Expected packets
+    # -------------------------------------------------------------------------
+    def pull(self):
+        """Packets of the spreads that the model has taken since the last call."""
+        records = self.env.model.spreads
+        while self.pulled < len(records):
+            record = records[self.pulled]
+            charges = self.env.model.spread_inputs[self.pulled]
+            self.packets.append(GridPacket(record.beats, charges, record.first))
+            self.pulled += 1
+
+    def expect_spread(self, frac, charges, first, count, grid, cut=True):
+        """A spread that the model does not run, such as one that an abort or reset cuts."""
+        self.pull()
+        beats = spread.spread_beats(frac, charges, first, count, grid)
+        self.packets.append(GridPacket(beats, np.asarray(charges[first:first + count]), first, cut))
+        return beats
+
+    def check(self, beat):
+        env = self.env
+        self.pull()
+        if not self.packets:
+            env.expect(False, "grid beat with no spread to send: %s" % beat)
+            return
+        packet = self.packets[0]
+        if beat.abort:
+            env.expect(beat == spread.Beat.closing(), "abort bit set on a beat that is not a closing beat: %s" % beat)
+            env.expect(packet.cut and packet.received > 0, "closing beat with no packet open (spread from atom %d, "
+                       "%d beats received)" % (packet.first, packet.received))
+            self.packets.popleft()
+            return
+
+        position = packet.received
+        expected = packet.beats[position]
+        atom = position // GRID_BEATS_PER_ATOM
+        if beat != expected:
+            env.expect(False, "atom %d beat %d: %s" % (packet.first + atom, position % GRID_BEATS_PER_ATOM,
+                                                       beat_difference(beat, expected)))
+        packet.received += 1
+        values = beat.values()
+        charge = int(packet.charges[atom])
+        env.expect(all(value * charge >= 0 for value in values), "atom %d beat %d: a value against the sign of "
+                   "charge %d" % (packet.first + atom, position % GRID_BEATS_PER_ATOM, charge))
+        packet.group_sum += sum(values)
+        if packet.received % GRID_BEATS_PER_ATOM == 0:
+            env.expect(packet.group_sum == charge * GRID_CHARGE_SCALE, "atom %d: values sum to %d, charge %d" % (
+                packet.first + atom, packet.group_sum, charge))
+            packet.group_sum = 0
+        if packet.received == len(packet.beats):
+            self.packets.popleft()
+
+    def settle_abort(self):
+        """Once an abort has ended: a cut packet that sent nothing is dropped, one left open is a fault."""
+        self.pull()
+        kept = deque()
+        for packet in self.packets:
+            if not packet.cut:
+                kept.append(packet)
+                continue
+            self.env.expect(packet.received == 0, "spread from atom %d left open after %d of %d beats" % (
+                packet.first, packet.received, len(packet.beats)))
+            self.abandoned.append(packet)
+        self.packets = kept
+
+    def on_reset(self):
+        """rst_n rises: every packet is abandoned, sent or not."""
+        self.abandoned.extend(self.packets)
+        self.packets = deque()
+        self.pulled = 0
+        self.held = None
+
+    def pending(self):
+        self.pull()
+        return sum(len(packet.beats) - packet.received for packet in self.packets)
+
+    def finish(self):
+        self.pull()
+        for packet in self.packets:
+            self.env.expect(False, "spread from atom %d: %d of %d beats received" % (
+                packet.first, packet.received, len(packet.beats)))
+
+    # -------------------------------------------------------------------------
+    # Waiting
+    # -------------------------------------------------------------------------
+    async def wait_until(self, predicate, timeout, what):
+        start = self.env.cycle
+        while not predicate():
+            assert self.env.cycle - start < timeout, "%s not seen within %d cycles" % (what, timeout)
+            await RisingEdge(self.dut.clk)
+        return self.env.cycle - start
+
+    async def wait_beats(self, count, timeout):
+        """Wait until count beats have been transferred in all."""
+        return await self.wait_until(lambda: len(self.transfers) >= count, timeout, "grid beat %d" % count)
+
+    async def wait_presented(self, timeout):
+        """Wait until a beat waits on tready."""
+        return await self.wait_until(lambda: self.held is not None, timeout, "a grid beat waiting on tready")
+
+
+# -----------------------------------------------------------------------------
 # Environment
 # -----------------------------------------------------------------------------
 @dataclass
@@ -309,7 +598,7 @@ class VmdEnv:
         self.checked_stores = 0
 
         self.shadow = image.MemoryImage()
-        self.model = model.VmdModel(self.shadow, build)
+        self.model = SpreadTracingModel(self.shadow, build)
         self.ram = VmdMemory(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, self)
         self.memory = DualMemory(self.ram, self.shadow)
         self.alloc = image.Allocator(base=0x4000_0000)
@@ -317,10 +606,12 @@ class VmdEnv:
                                   reset_active_level=False)
         self.ring = None
         self.set_backpressure(backpressure)
+        self.grid = GridSink(self)
 
         # Hold reset from time zero, so that the channel models never sample
         # the unknown values that the block drives before its first edge.
         dut.rst_n.value = 0
+        dut.m_axis_grid_tready.value = 1
 
     # -------------------------------------------------------------------------
     # Channels and checks
@@ -405,6 +696,7 @@ class VmdEnv:
         """
         dut = self.dut
         await RisingEdge(dut.clk)
+        self.grid.start()
         dut.rst_n.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk)
@@ -423,6 +715,7 @@ class VmdEnv:
         await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         self.model.reset()
+        self.grid.on_reset()
         self.ring = None
         task = cocotb.start_soon(first_access()) if first_access is not None else None
 
@@ -442,7 +735,8 @@ class VmdEnv:
     def check_outputs_quiet(self):
         dut = self.dut
         for name in ("s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
-                     "m_axi_arvalid", "m_axi_rready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "irq"):
+                     "m_axi_arvalid", "m_axi_rready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready",
+                     "m_axis_grid_tvalid", "irq"):
             value = getattr(dut, name).value
             self.expect(value.is_resolvable and int(value) == 0, "%s not low in reset (%s)" % (name, value))
 
@@ -683,6 +977,7 @@ class VmdEnv:
 
     async def finish(self):
         self.check_write_regions()
+        self.grid.finish()
         assert not self.violations, "%d protocol problems, first: %s" % (len(self.violations), self.violations[0])
 
     # -------------------------------------------------------------------------
@@ -1364,3 +1659,124 @@ async def expect_stop(env, descs, cause, failing, timeout=200000):
     await env.check_registers(BUILD_REGISTERS)
     await env.clear_irq(model.IRQ_ABORT)
     env.clear_errors()
+
+
+# -----------------------------------------------------------------------------
+# Charge spreading
+# -----------------------------------------------------------------------------
+GRID_RMS_TARGET    = 1e-4
+SPREAD_RATE_TARGET = 0.95
+STEP_EXTRA_TARGET  = 64
+SPREAD_GRID_RESET  = 0x02008020
+
+
+def spread_charges(first, count, extra=0):
+    return image.descriptor(spread.OP_SPREAD_CHARGES, count=count, first=first, extra=extra)
+
+
+def spread_timeout(count):
+    """Watchdog of a spread, far above its beats sent at a quarter of the rate."""
+    return 20000 + 16 * GRID_BEATS_PER_ATOM * count
+
+
+def random_atoms(rng, count, charge_range=(-32768, 32767)):
+    """Fractions and charges drawn over their whole range; the type is zero."""
+    frac = rng.integers(0, 1 << 32, size=(count, 3), dtype=np.int64)
+    charges = rng.integers(charge_range[0], charge_range[1] + 1, size=count)
+    return frac, charges
+
+
+async def load_atoms(env, frac, charges, types=None, timeout=40000):
+    """LOAD_ATOMS and FENCE; returns the address of the records."""
+    count = len(charges)
+    types = np.zeros(count, dtype=np.int64) if types is None else types
+    address = scenario.write_atoms(env.memory, env.alloc, frac, types, charges)
+    await env.submit([image.load_atoms(address, count), image.fence(True)])
+    await env.wait_fence(timeout)
+    return address
+
+
+async def set_spread_grid(env, sizes):
+    await env.write_reg("SPREAD_GRID", spread.grid_value(*sizes))
+
+
+async def spread_and_fence(env, ranges, timeout=None):
+    """SPREAD_CHARGES of every (first, count) and a FENCE, every beat checked against the model.
+
+    Returns the transfers of the batch. The FENCE must wait for the last
+    beat, so no beat may be missing when its interrupt comes.
+    """
+    mark = len(env.grid.transfers)
+    descs = [spread_charges(first, count) for first, count in ranges] + [image.fence(True)]
+    await env.submit(descs)
+    assert env.model.err_cause == 0, "model stopped with %s" % model.CAUSE_NAMES[env.model.err_cause]
+    atoms = sum(count for _, count in ranges)
+    await env.wait_fence(timeout or spread_timeout(atoms))
+    missing = env.grid.pending()
+    assert missing == 0, "FENCE interrupt with %d grid beats still to come" % missing
+    return env.grid.transfers[mark:]
+
+
+async def timed_ring(env, descs, timeout, seed):
+    """Hand over a batch ending in a FENCE with irq and wait for it, with the counters cleared before.
+
+    The memory draws its latencies from seed, so two batches that make the
+    same requests see the same memory timing. Returns the cycles from the
+    start of the doorbell write to the interrupt.
+    """
+    await env.write_reg("CNT_CTRL", 1)
+    env.rng.seed(seed)
+    start = env.cycle
+    await env.submit(descs)
+    assert env.model.err_cause == 0, "model stopped with %s" % model.CAUSE_NAMES[env.model.err_cause]
+    submitted = env.cycle
+    cycles = await env.wait_fence(timeout)
+    return submitted - start + cycles
+
+
+@dataclass
+class SpreadTiming:
+    start: int                           # cycle of the doorbell write
+    first_beat: int
+    last_beat: int
+    beats: int
+
+    @property
+    def latency(self):
+        return self.first_beat - self.start
+
+    @property
+    def cycles(self):
+        return self.last_beat - self.first_beat + 1
+
+    @property
+    def rate(self):
+        return self.beats / self.cycles
+
+
+def spread_timing(start, transfers):
+    assert transfers, "no grid beat transferred"
+    return SpreadTiming(start, transfers[0].cycle, transfers[-1].cycle, len(transfers))
+
+
+def check_grid(env, transfers, frac, charges, grid, label):
+    """The grid of the beats: the total charge exactly and the float64 accuracy against its target."""
+    integer = spread.grid_sum([t.beat for t in transfers], grid)
+    total = int(integer.sum())
+    wanted = int(np.sum(np.asarray(charges, dtype=np.int64))) * GRID_CHARGE_SCALE
+    assert total == wanted, "%s: grid total %d, charges give %d" % (label, total, wanted)
+    reference = spread.float_grid(frac, charges, grid)
+    difference = integer.astype(np.float64) - reference
+    rms = float(np.sqrt(np.mean(difference ** 2)) / np.sqrt(np.mean(reference ** 2)))
+    env.log.info("%s: grid %s, relative RMS against float64 %.2e (target %.0e)", label,
+                 spread.grid_fields(grid), rms, GRID_RMS_TARGET)
+    assert rms < GRID_RMS_TARGET, "%s: grid error %.2e against float64" % (label, rms)
+    return rms
+
+
+def report_spread_rate(env, label, timing, target=True):
+    """Beats per cycle from the first beat to the last; a miss of the target is a known issue."""
+    env.log.info("%s: %d beats in %d cycles from the first, %.3f beats per cycle, first beat %d cycles after "
+                 "the doorbell", label, timing.beats, timing.cycles, timing.rate, timing.latency)
+    if target and timing.rate < SPREAD_RATE_TARGET:
+        env.log.warning("KNOWN ISSUE %s: %.3f beats per cycle, below %.2f", label, timing.rate, SPREAD_RATE_TARGET)

@@ -26,6 +26,9 @@ The plan for on-chip neighbor-list generation was reviewed in the same way,
 with a normal build and run, grid edges, rows that wrap in x, the minimum
 periodic grid, open axes, a two-region split, the error rules and the rate
 budget worked through it.
+The plan for charge spreading was reviewed in the same way, with the
+arithmetic at the limits of every field, a spread beside runs, imports and
+builds, two spreads in one ring, error stops and aborts worked through it.
 
 2. First review
 ===============
@@ -149,4 +152,38 @@ skewed boxes. Its cases are given in the following table.
    DR-L4  capacity 120,000 words and DECERR from word 119,520 on: the     low       on a stop every list before the failing point is written and       ``top_build_errors``, capacity 1 to 300 words past a write error
           cause is AXI_WRITE at write latency 50 and LIST_FULL at 200               every write response awaited; a write error is reported as         boundary, AXI_WRITE on every seed
                                                                                     AXI_WRITE, otherwise the cause found
+   =====  ==============================================================  ========  =================================================================  ==========================================================================
+
+7. Charge-spreading review
+==========================
+
+The review of the charge-spreading plan confirmed that u = K f fits a
+product of 10 by 32 bits, that the largest weight and the largest
+contribution fit their widths, that a spread of 4,096 atoms hides under the
+run of that box on both builds, that taking only the bank cycles left by the
+registered grants never delays a run, and that the accuracy is about 5e-5
+relative RMS. One further case (DR-S4) was found when the model first ran the
+water box. The cases are given in the following table.
+
+.. table:: Charge-spreading review
+
+   =====  ==============================================================  ========  =================================================================  ==========================================================================
+   Case   Failing case                                                    Severity  Fix                                                                Covered by
+   =====  ==============================================================  ========  =================================================================  ==========================================================================
+   DR-S1  all fractions 0 and q = 1 with rounded products: the three      high      the products truncate their magnitudes and every remainder is      ``spread_calc`` test_corners (T at 0 and below 0.036 with q of 1, -1 and
+          explicit products of cx(0) = 10,923 sum to 10,924 and the                 formed at the largest weight, so it lies from its exact value to   -32,768, bit for bit); ``top_spread`` corner_fractions_and_grids; model
+          remainder is -1, which wraps to a near-full-scale value in a              three units above it                                               test_small_t_no_negative_remainder; calc checker a_value_range
+          magnitude path; a remainder weight at M4(t) is 0xFFFF at t = 0
+   DR-S2  LOAD_ATOMS, SPREAD(0, 2,048), SPREAD(3,072, 2,048), RUN_PAIRS:  medium    the spread unit holds one queued job with its own sampled grid,    ``top_spread`` two_spreads_then_run (the run starts with two spreads
+          the second spread waits for the first and the run starts                  and a SPREAD_CHARGES waits only for a full queue; the list cursor  held), third_spread_waits and run_spread_run_gap (``CNT_GAP_MAX`` 0)
+          about 8,200 cycles late, or never while ``tready`` is low                 and the run overlap treat a spread as absent
+   DR-S3  an abort at atom 1,000 with ``tready`` high and the next        medium    an abort closes an open packet with one zero beat carrying         ``top_spread`` abort_mid_spread_tready_low and _tready_high,
+          ring's tail written during the drain: the new spread's beats              ``tlast`` and an abort bit; firmware hands over a ring with        abort_with_job_queued and abort_between_packets, each checking the closing
+          continue the old packet, which never ends, and a merge in                 SPREAD_CHARGES only after resetting the grid unit (Interface       beat and followed by a clean spread; spread checker a_closing_owed and
+          front of a shared grid unit stays locked on it                            Specification, section 8.8)                                        a_closing_zero
+   DR-S4  the 4,096-atom water box at K = 32 with all four weights        medium    the three explicit weights are rounded to nearest, which is never  model test_full_box_accuracy (5.5e-5 on three seeds); ``top_spread_full``
+          truncated: the grid is 1.40e-4 relative RMS from float64,                 a tie, and the remainder weight stays at the largest, within 1.5   spread_reduced_box (3.7e-5) and spread_full_box
+          against the 1e-4 target, because every explicit weight is                 units of its exact value; the products stay truncated, so DR-S1
+          biased low and the water molecules' charges nearly cancel on              holds
+          the grid
    =====  ==============================================================  ========  =================================================================  ==========================================================================

@@ -1019,19 +1019,21 @@ f and grid size K gives:
 2. The grid points are ``p(n) = (g - 3 + n) mod K`` for n from 0 to 3.
 3. The weights, unsigned 16-bit fractions of 1, are
 
-   * ``W(0) = floor(A^3 / (6 x 2^32))``,
-   * ``W(3) = floor(T^3 / (6 x 2^32))``,
-   * when ``T < 2^15``, ``W(2) = floor(M(T) / (6 x 2^32))`` and
+   * ``W(0) = floor((A^3 + 3 x 2^32) / (6 x 2^32))``,
+   * ``W(3) = floor((T^3 + 3 x 2^32) / (6 x 2^32))``,
+   * when ``T < 2^15``, ``W(2) = floor((M(T) + 3 x 2^32) / (6 x 2^32))`` and
      ``W(1) = 2^16 - W(0) - W(2) - W(3)``,
-   * otherwise ``W(1) = floor(M(A) / (6 x 2^32))`` and
+   * otherwise ``W(1) = floor((M(A) + 3 x 2^32) / (6 x 2^32))`` and
      ``W(2) = 2^16 - W(0) - W(1) - W(3)``,
 
-   with ``M(s) = 2^48 + 3 s 2^32 + 3 s^2 2^16 - 3 s^3``. The explicit weights
-   are the cubic B-spline values ``M4(t + 3 - n)`` at ``t = T / 2^16``
-   truncated to 16 bits, and the remainder weight, ``W(1)`` or ``W(2)``, is the
-   largest of the four. The four weights of an axis sum to exactly 2^16, and
-   every weight lies from 0 to 43,692. The index of the remainder weight is
-   written ``R``, 1 when ``T < 2^15`` and 2 otherwise.
+   with ``M(s) = 2^48 + 3 s 2^32 + 3 s^2 2^16 - 3 s^3``. The three explicit
+   weights are the cubic B-spline values ``M4(t + 3 - n)`` at
+   ``t = T / 2^16`` rounded to the nearest multiple of 2^-16, which is never a
+   tie, and the remainder weight, ``W(1)`` or ``W(2)``, is the largest of the
+   four and lies within 1.5 units of its exact value. The four weights of an
+   axis sum to exactly 2^16, and every weight lies from 0 to 43,691. The index
+   of the remainder weight is written ``R``, 1 when ``T < 2^15`` and 2
+   otherwise.
 
 The contributions are formed from the magnitude ``Q = |q|`` (0 to 32,768) and
 applied with the sign of q, in three levels, each along one axis:
@@ -1046,9 +1048,10 @@ applied with the sign of q, in three levels, each along one axis:
    ``-cxyz(a, b, c)`` when q is negative, a signed 32-bit value in units of
    2^-28 e.
 
-Every remainder is at least its exact value and less than three units above
-it, so no ``cxyz`` is negative and none exceeds ``cx(a) <= 32,768 x 43,692``,
-which is below 2^31. The 64 values of an atom sum to exactly ``q x 2^16``, an
+The products are truncated, so every remainder of steps 2 and 3 is at least
+its exact value and less than three units above it. No ``cxyz`` is negative,
+and none exceeds ``cx(a) <= 32,768 x 43,691``, which is below 2^31. The 64
+values of an atom sum to exactly ``q x 2^16``, an
 atom of charge -q gives exactly the negated values of one of charge q, and a
 charge of zero gives 64 zeros.
 

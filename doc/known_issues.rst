@@ -53,8 +53,8 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K19   no checker asserts the box values of a run      the run-set checker covers the table top and floor only. The
          register set                                    sampled box and off-diagonal values are checked by the
                                                          descriptor engine's unit tests
-   K20   charge spreading and per-group accumulators     later work of the requirements, built one feature at a time after
-         are not built                                   on-chip neighbor lists
+   K20   per-group accumulators are not built            the last item of the later work of the requirements, built after
+                                                         charge spreading
    K22   accumulators after an error stop are not        the ring stays stopped until an abort, which clears them, so the
          visible to firmware                             specification's rule that an import keeps exactly the records
                                                          before its failing position, and that a refused export clears
@@ -89,4 +89,20 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          store, so the list builder's netlist is checked only for known
                                                          control outputs from reset. Its routed netlist is proved equal to
                                                          its RTL
+   K33   an error report, an abort and a FENCE,          the spread unit sends every beat it owes before it is idle, so a
+         LOAD_ATOMS or BUILD_LIST behind a spread wait   grid unit that never takes a beat holds them without a bound. The
+         for the grid unit without a bound               Interface Specification, section 8.8, makes taking every beat a
+                                                         rule for the system
+   K34   the spread datapath forms the weights of all    about 40,000 cells in the small build. A time-shared weight unit
+         three axes again for every beat                 would need a quarter of them, but every beat stays an independent
+                                                         function of its inputs, which keeps the datapath free of state
+   K35   the spread unit has no testbench of its own     it is tested at the top level (``top_spread``, ``top_spread_full``),
+                                                         by its bound checker and by its proofs, and its datapath by
+                                                         ``spread_calc``. Its control mutants run ``top_spread``
+   K36   two spread jobs that meet on one window slot    when the second job's first atom and the first job's last atom lie
+         lose three cycles                               in one slot of the eight-atom window. No target is affected
+   K37   the equivalence wrapper of mutant M36 leaves    ``table_slot_taken.v`` predates the builder ports of the engine's
+         17 ports of the engine's jobs module            jobs module, so those inputs are free in both designs of the job.
+         unconnected                                     The job still proves and fails without its mask, but it no longer
+                                                         wraps the module's whole port list
    ====  ==============================================  ================================================================

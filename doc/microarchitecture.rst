@@ -26,7 +26,10 @@ unit pairs index words with force records and feeds them to the scatter unit
 as one more source of accumulator updates (section 12). BUILD_LIST runs the
 list builder alone, which reads a cell table, filters the candidate pairs of
 every home atom through its own read port of the atom store and writes the
-half neighbor list to memory through the DMA (section 13).
+half neighbor list to memory through the DMA (section 13). SPREAD_CHARGES
+runs the spread unit beside the other work. It reads atom records in the bank
+cycles that the gather scheduler leaves free, computes each atom's grid
+contributions and sends them on ``m_axis_grid`` (section 14).
 
 Shared widths and fields are localparams in ``vmd_defs.vh``. Arrays of per-pipe
 or per-bank signals are flattened, element k at bits ``k*W +: W``.
@@ -53,6 +56,7 @@ The units and their modules are given in the following table.
    halo import                  ``vmd_halo_import``                                              index and record reads, in-order checks, adds
    energy and virial reduction  ``vmd_reduce``                                                   totals and trailer
    list builder                 ``vmd_list_builder``                                             walker, filter lanes, packer, write jobs
+   spread unit                  ``vmd_spread``                                                   jobs, reader, spline datapath, grid stream
    primitives                   ``vmd_ram_1rw``, ``vmd_ram_1r1w``, ``vmd_fifo``, ``vmd_rr_arb``  RAM wrappers, FIFO, arbiter
    ===========================  ===============================================================  =============================================
 
@@ -381,6 +385,13 @@ raw position fields appear on ``bank_pos`` in the next cycle, without the
 crossbar. Builder reads never meet a gather or a load write, because a build
 runs alone, and the checker asserts it. Should they meet, the write wins and
 then the builder.
+
+The spread unit reads the banks through a third port (``spr_rd_valid``,
+``spr_rd_row``) and takes the whole records of every bank from ``bank_rec`` in
+the next cycle. The unit raises ``spr_rd_valid[b]`` only in a cycle in which
+``gather_valid[b]`` is low, so its reads never meet a gather. In the bank's
+address select the spread comes last, after the write, the builder and the
+gather.
 
 8. Force pipeline
 =================
@@ -1133,3 +1144,161 @@ state, and the streamer could then take a run that the engine never counted.
 ``vmd_regs`` holds the build registers of interface section 4.4 and drives
 them as full 32-bit values with their reserved bits zero. ``LIST_NLISTS``,
 ``LIST_NPAIRS`` and ``LOADED`` bit 2 come from the engine's built list.
+
+14. Spread unit
+===============
+
+SPREAD_CHARGES is executed by ``vmd_spread``. The engine checks the descriptor
+and hands over its ``first``, ``count`` and sampled ``SPREAD_GRID`` as one job.
+The reader fetches the atom records in order from the atom store, the
+sequencer turns each record into four beats, one per x plane, and the datapath
+computes the sixteen values of every beat with the arithmetic of interface
+section 7.8. The output buffer presents the beats on ``m_axis_grid``. The
+sub-modules are given in the following table.
+
+.. table:: Spread unit sub-modules
+
+   ========================  ==============================================================
+   Module                    Contents
+   ========================  ==============================================================
+   ``vmd_spread``            two job slots, beat sequencer, ``done`` and ``idle``
+   ``vmd_spread_read``       window of eight atoms, bank requests, reorder slots
+   ``vmd_spread_calc``       input register, three axis weight units, product, delays
+   ``vmd_spread_weights``    u = K f, T and A, cubes, the four weights, R, grid point
+   ``vmd_spread_prod``       the three product levels of one plane, sign select
+   ``vmd_spread_remainder``  a whole minus three parts, used by weights and products
+   ``vmd_spread_out``        two-entry output buffer, stream rules, closing beat
+   ========================  ==============================================================
+
+14.1 Jobs
+---------
+
+The unit holds two job slots, written alternately at the hand-over and
+released alternately when the ``tlast`` beat of a job is transferred. A job is
+held from the cycle after its hand-over until its release. ``job_ready`` is
+registered and low while both slots are held, and also from an abort until
+its closing beat has gone, so no beat of a later job can pass the closing
+beat. The reader walks the slot at its read pointer and moves to the other
+slot after the job's last atom, so the atoms of a queued job follow those of
+the job before it without a gap, except for three cycles where the two jobs
+meet on one window slot. ``done`` pulses one cycle after the ``tlast`` beat of
+a job is transferred and never for a closing beat. ``idle`` is high when no
+slot is held, the reader and the datapath are empty and no beat or closing
+beat is owed.
+
+14.2 Reader
+-----------
+
+The window holds up to ``SPREAD_WINDOW`` (8) atoms, and atom a always takes
+slot ``a mod 8``, so the atoms of the window lie in eight distinct banks in
+both builds, also across the end of a job. One atom enters the window per
+cycle while its slot is free. Entering sets a registered request for its bank
+(``a mod NUM_BANKS``) at its row, and the request reads the bank in the first
+cycle in which the scheduler's registered grant for that bank is low
+(``rd_valid[b] = request[b] && !gather_valid[b]``). That AND is the only logic
+between the grant and the bank, and nothing is added to the allocator. The
+record arrives on ``bank_rec`` in the next cycle and is kept in its slot, and
+the slots are delivered in atom order through a link from each slot to the
+slot of the next atom. An atom in a bank that the run reads in every cycle
+waits for a free cycle of that bank while up to seven later atoms are read,
+and the window then stops until it is delivered.
+
+14.3 Datapath
+-------------
+
+Every beat carries its atom's position and charge, its plane, its job's grid
+and a last flag through ``vmd_spread_calc``, whose registers all move on
+``advance`` and hold otherwise. Each beat is computed alone, so the weights of
+all three axes are formed again for every plane. The datapath has a latency
+of 15 advancing cycles: one input register, seven weight stages and seven
+product stages. No stage holds more than one 16 x 16 partial product or one
+32-bit add. The following table gives the stages.
+
+.. table:: Spread datapath stages
+
+   =======  ==============================================================
+   Stages   Work
+   =======  ==============================================================
+   1        input register, charge magnitude and sign
+   2 to 8   per axis, in order: K x f in two partial products, their sum
+            with g, T and A, the squares, the cube partial products and the
+            first point, the cubes, the explicit weights by a multiply with
+            the reciprocal of 6, the remainder weight and the wrapped points
+   9 to 15  in order: cx, the partial products along y, their sums, the
+            remainder along y, the partial products along z, their sums, the
+            remainder along z with both signs of every value and the sign
+            select
+   =======  ==============================================================
+
+Rounding to nearest divides by 6 without a divider. The outer weights are
+``floor((x + 3) / 6)`` with ``x`` the cube shifted right by 32, formed as a
+multiply by ``ceil(2^18 / 6)`` and a shift by 18, which is exact for every
+``x`` below 2^17. The cube of A is 2^48 only for T = 0, which is carried as a
+flag in bit 16. The middle weight adds a constant of ``floor(2^48 / 3)`` and
+``2^32`` before its shift by 33. Both forms were checked against the exact
+definition for every value of T.
+
+The last stage forms every value and its negation and selects by the charge's
+sign, so that the sign register, which fans out to every value, does not feed
+an adder.
+
+14.4 Output and abort
+---------------------
+
+The output buffer holds a presented beat (head) and one spare. ``advance`` is
+registered and high while the spare is free, so ``tready`` never reaches the
+datapath's enables in the same cycle. With ``tready`` high the buffer passes
+one beat per cycle. A presented beat keeps its data, ``tuser`` and ``tlast``
+until it is transferred, and the framing bits are reset.
+
+An abort pulse clears the job slots, the reader's requests and slots, every
+valid bit of the datapath and the spare, in one cycle. A read issued in that
+cycle lands with no slot waiting for it. A presented beat stays until it is
+transferred. The unit remembers whether a packet is open, that is, whether
+the last beat transferred lacked ``tlast``, and when the presented beat has
+gone and a packet is open it presents the closing beat of interface section
+6.10. ``idle`` rises only after that beat has been transferred.
+
+14.5 Engine and registers
+-------------------------
+
+The fetch unit decodes SPREAD_CHARGES with the checks of interface section
+5.4. A spread at the queue head is taken by a small path beside the
+sequencer, in three states, while the sequencer is idle or executes a job
+other than LOAD_ATOMS or BUILD_LIST, and no error is pending. The first state
+registers ``first >= ATOM_COUNT``, the room ``ATOM_COUNT - first``, the count,
+the first atom and a sample of ``SPREAD_GRID``. The second registers RANGE for
+a count of zero, a count above the room or a grid field outside 8 to 512, so
+no ``first + count`` is formed. The third pops the descriptor while the unit
+has room and presents ``spr_job_valid`` with the job in the next cycle. A
+refused spread waits at the head until the sequencer is idle, and then stops
+the ring with RANGE or, after it, NOT_LOADED. A spread takes about four
+cycles from the queue head to the hand-over, and a second one is checked only
+after the first has been handed over.
+
+A spread take changes neither the executing index nor the run chain, so a
+write error of a store still names the store, and a RUN_PAIRS after the spread
+may overlap the RUN_PAIRS before it. The list cursor steps over spreads, so
+the next run's list is read ahead as before. Spreads take list sequence
+numbers like the other descriptors, and the cursor stops where a run still
+reading its list would be 15 numbers behind, which needs more than about 13
+spreads inside one run.
+
+LOAD_ATOMS, BUILD_LIST and FENCE wait at the head until the unit is idle, no
+job waits to be handed over and no ``spr_done`` arrives in that cycle. Each
+``spr_done`` counts one completed descriptor for the next FENCE, and
+``COMPLETED`` and the fence interrupt are updated one cycle after the FENCE is
+taken. Every drain also waits for the unit to be idle, so an error is
+reported only after the spreads taken before it have been sent, and the drain
+signal never reaches the unit. ``spr_abort`` is the abort take, and no job is
+offered in that cycle. ``STATUS.BUSY`` includes a held spread.
+
+The fetch unit starts a ring read only when ``RING_TAIL`` differs from its
+fetch index. Before release 1.4 it polled the ring in a loop of four states
+while idle, so the first descriptor read followed a doorbell after three to
+six cycles, depending on when the work before it had ended.
+
+``vmd_regs`` holds ``SPREAD_GRID`` and drives it with its reserved bits zero,
+and counts ``SPREAD_STALL`` from ``evt_spread_stall``, which the unit
+registers from ``tvalid`` and ``tready``, through the same event and count
+stages as the other counters.

@@ -156,13 +156,13 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Full 4,096-atom steps on both builds, outside the per-landing tests
 # ----------------------------------------------------------------------------
 # The orthorhombic box and the two skewed boxes, whole and divided into
-# regions with halo export and import, and built on the block from cell lists,
-# every case named *full_box*. A module
+# regions with halo export and import, built on the block from cell lists and
+# spread to the charge grid, every case named *full_box*. A module
 # runs two full steps, which takes longer than the per-module limit of the
 # per-landing tests.
 FULL_TESTS   := top_step top_step_large top_triclinic_step top_triclinic_large \
                 top_halo_decomp top_halo_decomp_large top_build_full top_build_full_large \
-                top_build_decomp_large
+                top_build_decomp_large top_spread_full top_spread_full_large
 FULL_JOBS    ?= $(JOBS)
 FULL_TIMEOUT ?= 3600
 

@@ -28,8 +28,21 @@ FORMAL_RUNS := \
   vmd_spread-bank_b8 \
   vmd_spread-hold_b8 \
   vmd_spread_calc-flow \
-  vmd_spread_calc-sum \
-  vmd_spread_calc-cover
+  vmd_spread_calc-plane \
+  vmd_spread_calc-cover \
+  vmd_spread_weights-weights \
+  vmd_spread_weights-bounds \
+  vmd_spread_weights-cover \
+  vmd_spread_prod-row_bound \
+  vmd_spread_prod-point_bound \
+  vmd_spread_prod-row_value \
+  vmd_spread_prod-point_value \
+  vmd_spread_prod-rows \
+  vmd_spread_prod-column_0 \
+  vmd_spread_prod-column_1 \
+  vmd_spread_prod-column_2 \
+  vmd_spread_prod-column_3 \
+  vmd_spread_prod-cover
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 

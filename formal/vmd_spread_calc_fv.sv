@@ -5,7 +5,9 @@
 // One atom with free fractions, charge and grid size enters as its four
 // planes on consecutive cycles with advance held high. The flow task proves
 // that exactly four beats leave, the last one the datapath latency after the
-// last plane entered. The sum task asserts that they sum to exactly q x 2^16.
+// last plane entered. The plane task proves that each plane reaches the
+// product stage with the charge magnitude and sign and the x weight of that
+// plane.
 
 `ifndef FV_LATENCY
 `define FV_LATENCY 15
@@ -19,9 +21,10 @@ module vmd_spread_calc_fv (
 
   localparam LATENCY = `FV_LATENCY;
   localparam STEP_W = 6;
-  localparam SUM_W = 40;
   localparam [STEP_W-1:0] LAST_IN_STEP = 4;
   localparam [STEP_W-1:0] LAST_OUT_STEP = LAST_IN_STEP + LATENCY;
+  localparam [STEP_W-1:0] FIRST_PROD_STEP = 9;
+  localparam [STEP_W-1:0] LAST_PROD_STEP = FIRST_PROD_STEP + 3;
 
   input logic clk;
 
@@ -94,29 +97,31 @@ module vmd_spread_calc_fv (
   );
 
   // ==========================================================================
-  // Sum of the beats
+  // Operands of the plane product
   // ==========================================================================
 
-  logic signed [SUM_W-1:0] beat_sum;
-  logic signed [SUM_W-1:0] sum_reg;
-  logic        [      2:0] seen_reg;
-  logic signed [SUM_W-1:0] expected;
+  logic [       CHARGE_W-1:0] magnitude;
+  logic [                1:0] prod_plane;
+  logic [SPREAD_WEIGHT_W-1:0] plane_weight;
+  logic                       operands_match;
 
-  always_comb begin
-    beat_sum = '0;
-    for (int i = 0; i < SPREAD_VALS; i++) begin
-      beat_sum = beat_sum + SUM_W'($signed(out_data[i*SPREAD_VAL_W+:SPREAD_VAL_W]));
-    end
-  end
+  assign magnitude = charge_reg[CHARGE_W-1] ? -charge_reg : charge_reg;
+  assign prod_plane = 2'(step_reg - FIRST_PROD_STEP);
+  assign plane_weight = u_dut.weights_x[prod_plane*SPREAD_WEIGHT_W+:SPREAD_WEIGHT_W];
+  assign operands_match = u_dut.u_prod.in_magnitude == magnitude &&
+      u_dut.u_prod.in_negative == charge_reg[CHARGE_W-1] &&
+      u_dut.u_prod.in_weight_x == plane_weight;
 
-  assign expected = SUM_W'($signed(charge_reg)) <<< 16;
+  // ==========================================================================
+  // Beat count
+  // ==========================================================================
+
+  logic [2:0] seen_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sum_reg  <= '0;
       seen_reg <= '0;
     end else if (out_valid) begin
-      sum_reg  <= sum_reg + beat_sum;
       seen_reg <= seen_reg + 1'b1;
     end
   end
@@ -125,10 +130,10 @@ module vmd_spread_calc_fv (
   // Properties
   // ==========================================================================
 
-`ifdef FV_SUM
-  a_charge_sum :
-  assert property (@(posedge clk) !rst_n || !out_valid || seen_reg != 3'd3 ||
-                   sum_reg + beat_sum == expected);
+`ifdef FV_PLANE
+  a_plane_operands :
+  assert property (@(posedge clk) step_reg < FIRST_PROD_STEP || step_reg > LAST_PROD_STEP ||
+                   operands_match);
 `endif
 
 `ifdef FV_FLOW

@@ -1,0 +1,103 @@
+// ============================================================================
+// vmd_spread_weights_fv.sv : proof harness for the spline weights
+// ============================================================================
+
+module vmd_spread_weights_fv (
+    clk,
+    advance,
+    in_fraction,
+    in_size,
+    in_offset
+);
+
+  `include "vmd_defs.vh"
+
+  localparam LATENCY = 7;
+  localparam COUNT_W = 4;
+  localparam W_W = SPREAD_WEIGHT_W;
+  localparam SUM_W = W_W + 2;
+  localparam [SUM_W-1:0] WHOLE = SUM_W'(1) << W_W;
+  localparam OUTER_BOUND_W = 14;
+  localparam MIDDLE_BOUND_W = 15;
+
+  input logic clk;
+  input logic advance;
+  input logic [POS_W-1:0] in_fraction;
+  input logic [SPREAD_K_W-1:0] in_size;
+  input logic [1:0] in_offset;
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+
+  logic [SPREAD_ORDER*W_W-1:0] weights;
+  logic                        remainder_two;
+  logic [    SPREAD_IDX_W-1:0] point;
+
+  vmd_spread_weights u_dut (
+      .clk              (clk),
+      .advance          (advance),
+      .in_fraction      (in_fraction),
+      .in_size          (in_size),
+      .in_offset        (in_offset),
+      .out_weights      (weights),
+      .out_remainder_two(remainder_two),
+      .out_point        (point)
+  );
+
+  // ==========================================================================
+  // Filled stages
+  // ==========================================================================
+
+  // Registers of the design start free, so the output holds an axis only
+  // after every stage has advanced once
+  logic [COUNT_W-1:0] advances_reg = '0;
+
+  always_ff @(posedge clk) begin
+    if (advance && advances_reg != LATENCY) advances_reg <= advances_reg + 1'b1;
+  end
+
+  wire filled = advances_reg == LATENCY;
+
+  // ==========================================================================
+  // Weight sum
+  // ==========================================================================
+
+  logic [SUM_W-1:0] weight_sum;
+
+  always_comb begin
+    weight_sum = '0;
+    for (int i = 0; i < SPREAD_ORDER; i++) begin
+      weight_sum = weight_sum + SUM_W'(weights[i*W_W+:W_W]);
+    end
+  end
+
+  // ==========================================================================
+  // Explicit weights
+  // ==========================================================================
+
+  wire [W_W-1:0] weight_first = weights[0+:W_W];
+  wire [W_W-1:0] weight_middle = remainder_two ? weights[W_W+:W_W] : weights[2*W_W+:W_W];
+  wire [W_W-1:0] weight_last = weights[3*W_W+:W_W];
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+`ifdef FV_WEIGHTS
+  a_weight_sum :
+  assert property (@(posedge clk) !filled || weight_sum == WHOLE);
+`endif
+
+  // The product stage relies on these to keep its remainders from wrapping
+`ifdef FV_BOUNDS
+  a_weight_bounds :
+  assert property (@(posedge clk) !filled || (weight_first >> OUTER_BOUND_W == '0 &&
+                                              weight_last >> OUTER_BOUND_W == '0 &&
+                                              weight_middle >> MIDDLE_BOUND_W == '0));
+`endif
+
+  c_filled :
+  cover property (@(posedge clk) filled && remainder_two);
+
+endmodule

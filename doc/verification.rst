@@ -184,7 +184,8 @@ specification.
    Module                         Cases
    =============================  =======================================================================
    ``prim_*``                     FIFO, arbiter and RAM wrappers against Python, both RAM mappings
-   ``atom_store``                 loads and gathers at both sizes, reset in mid-gather
+   ``atom_store``                 loads and gathers at both sizes, reset in mid-gather, spread reads alone
+                                  and beside gathers, builder reads and loads, which each win the bank
    ``regs``                       reset values, access types, strobes, SLVERR, irq, counters, first cycle,
                                   off-diagonal box registers with every strobe pattern and their outputs
    ``desc_engine``                every decode check and cause, ordering, fence, abort, sweep, rings,
@@ -240,6 +241,11 @@ specification.
                                   write latencies of 100 and 200, jobs at the packer's rate of five words
                                   per cycle that never fill its 16-beat buffer, random write latency, a
                                   write error, drain and reset
+   ``spread_calc``                beats of every mix of fractions 0 and 2^32 - 1, T at 0, below 0.036,
+                                  2^15 - 1 and 2^15, grid sizes 8, 13, 511 and 512 and charges 0, 1, -1,
+                                  32,767 and -32,768, a few thousand random beats with ``advance`` low at
+                                  random, planes in any order, flush pulses in traffic and in the cycle
+                                  of an input, reset in mid-stream, each beat against the model
    =============================  =======================================================================
 
 The ``halo_import`` bench serves both read streams with random latency and
@@ -431,6 +437,26 @@ table.
    ``top_build_full``            the reduced box built and run with its rate and utilization printed, and the
                                  4,096-atom box in both shapes in ``make test-full``
    ``top_build_full_large``      the same on the large build
+   ``top_spread``                SPREAD_CHARGES against the model with random ``tready``: fractions 0 and
+                                 2^32 - 1, T at 0 and below 0.036 on every axis with charges 1, -1,
+                                 -32,768, 32,767 and 0, grids of 8, 512 and sizes not a multiple of 4;
+                                 negation symmetry; one atom, the last atom, a range ending at
+                                 ``ATOM_COUNT``; every refused spread (wrapped ``first + count``, count 0,
+                                 no atoms, first past the count, each grid field at 7 and 513, a
+                                 reserved bit) with its cause and no beat; ``SPREAD_GRID`` reset, strobes
+                                 and sampling; ``tready`` low for thousands of cycles with
+                                 ``SPREAD_STALL``; two spreads held before a run, a third that waits;
+                                 LOAD_ATOMS, BUILD_LIST and FENCE after a spread; RUN_PAIRS,
+                                 SPREAD_CHARGES, RUN_PAIRS with ``CNT_GAP_MAX``; an error stop behind a
+                                 spread; a spread in the bank that every j of a run reads; aborts with
+                                 ``tready`` low and high, with a job queued and between packets; resets
+                                 with ``tready`` low and high, each followed by a first-cycle access and a
+                                 clean spread
+   ``top_spread_full``           the reduced water box spread alone (one beat per cycle, accuracy against
+                                 float64) and in front of its RUN_PAIRS (results, counters and cycles equal
+                                 to the run behind a one-atom spread), and the 4,096 atoms spread alone
+   ``top_spread_large``          the reduced water box spread alone and beside its run on the large build
+   ``top_spread_full_large``     the 4,096 atoms spread alone on the large build
    ============================  ============================================================================
 
 The skewed-box corner cases of ``top_triclinic`` use a few dozen atoms in
@@ -487,11 +513,15 @@ first stores must sum exactly to those of the whole box.
 The full 4,096-atom steps run as the cases named ``full_box`` of ``top_step``,
 ``top_step_large``, ``top_triclinic_step``, ``top_triclinic_large``,
 ``top_halo_decomp``, ``top_halo_decomp_large``, ``top_build_full``,
-``top_build_full_large`` and ``top_build_decomp_large`` through
+``top_build_full_large``, ``top_build_decomp_large``, ``top_spread_full`` and
+``top_spread_full_large`` through
 ``make test-full``, which sets ``VMD_FULL_BOX=1``. The build cases build the
 orthorhombic box and the rhombic dodecahedron on each build, measure the lane
 slots of the build and the utilization of a run of the built list, and split
-the box in two regions along x and then along y on the large build. They cover the orthorhombic box and both skewed
+the box in two regions along x and then along y on the large build. The
+spread cases spread the 4,096-atom water box alone, in front of its RUN_PAIRS
+and inside its whole step, whose cycles are compared with the same step
+without the spread at fixed memory latencies. They cover the orthorhombic box and both skewed
 shapes on each build. The decomposition cases split the orthorhombic box and
 the rhombic dodecahedron into four regions (2 x 2 x 1) on each build, and
 first run the whole box on the block against the model. ``make test`` skips
@@ -501,8 +531,9 @@ these cases and runs reduced boxes of 768 atoms (orthorhombic) and 820 atoms
 4. Formal proofs
 ================
 
-SymbiYosys proves nine properties of the gather scheduler, the accumulator
-bank, the descriptor engine, the scatter unit and the list packer, the ones
+SymbiYosys proves twelve properties of the gather scheduler, the accumulator
+bank, the descriptor engine, the scatter unit, the list packer and the spread
+unit, the ones
 that simulation misses most easily. The scheduler is proved with 2 and 4
 pipelines and 4 banks, the smallest sizes at which several pipelines request
 one bank and one pipeline's entries request several banks. The accumulator bank
@@ -629,6 +660,30 @@ assertions that check them in simulation are given in the following table.
      - the assertion on ``run_valid`` and ``run_ready`` in the sequencer
        harness, also in the engine harness
      - descriptor engine: ``a_run_recorded``
+   * - No spread read meets a gather. With every input of the spread unit
+       free at 8 banks, ``rd_valid[b]`` is never high in a cycle in which
+       ``gather_valid[b]`` is.
+     - ``a_bank_free``
+     - spread unit: ``a_bank_free``
+   * - Grid beats held. ``tvalid`` is low in reset and in the cycle after it,
+       and a presented beat keeps ``tvalid``, ``tdata``, ``tuser`` and
+       ``tlast`` until it is transferred.
+     - ``a_reset_quiet``, ``a_valid_hold``, ``a_beat_stable``
+     - spread unit: ``a_reset_quiet``, ``a_beat_hold``
+   * - Charge sum of an atom, in pieces. The four weights of an axis sum to
+       exactly 2^16. With the product multipliers cut, the four rows of a
+       plane sum to exactly its plane value and the four values of a row to
+       exactly plus or minus the row, by the sign of q, given bounds on the
+       products that are proved with the multipliers in place. Each plane
+       reaches the products with ``|q|``, the sign of q and the x weight of
+       its own plane, and exactly four beats leave the datapath, the last one
+       the latency after the last plane. The plane value is the product of
+       ``|q|`` and that weight, so the 64 values sum to ``q x 2^16``.
+     - ``a_weight_sum``, ``a_weight_bounds``, ``a_row_bound``,
+       ``a_point_bound``, ``a_row_value_bound``, ``a_point_value_bound``,
+       ``a_row_sum``, ``a_column_sum``, ``a_plane_operands``,
+       ``a_four_beats``, ``a_no_fifth``
+     - spread datapath: ``a_charge_sum``, ``a_value_range``
 
 The grant bound is stated for the one-cycle allocation, in which a grant is
 taken in the cycle it is given. The same bound of ``NUM_PIPES - 1`` refusals
@@ -672,6 +727,23 @@ list read error was already held until the start completed. A proof of the
 unfixed engine with every input free confirms this. The fix is therefore
 covered by the proof of the sequencer alone with the error map's outputs free,
 which failed in 4 steps on a copy carrying the old line.
+
+The charge sum is proved in pieces because a proof of the whole sum with the
+multipliers in place did not finish in 900 seconds with any of the engines,
+nor on the product stage alone. Every remainder is taken modulo its width, so
+a sum with free products holds only modulo that width, and the value tasks
+therefore assume bounds that the bound tasks prove with the multipliers in
+place, from the first filled state of the pipeline with ``advance`` high. Two
+steps are not proved by a solver: that the plane value is the product of its
+two operands, which is the multiplier itself, and that the four planes of one
+atom carry weights of one fraction and grid size, which holds because the
+datapath has no state between beats. The datapath checker's ``a_charge_sum``
+checks the whole sum of every atom in every simulation. The spread datapath
+tasks are bounded, each at the depth that fills its pipeline and checks the
+filled state, which the clocked assertions of this flow check one step late.
+
+The engine proof also proves that no spread is taken while a LOAD_ATOMS or a
+BUILD_LIST executes.
 
 4.2 Results
 -----------
@@ -849,13 +921,19 @@ read-out of exports, and M06 in the DMA's delivery order queue. Rows M41 to
 M45 were drawn for the list builder from the lines added or changed since
 release 1.2, three in control and two in datapath units, with the walker and
 packer counted as control units and the filter as a datapath unit. The draw
-picked three rows in the packer and two in the filter lanes.
+picked three rows in the packer and two in the filter lanes. Rows M46 to M51
+were drawn for charge spreading from the lines added or changed since release
+1.3, three in control and three in datapath units, with the spread unit's job
+queue, reader and output counted as control units and its datapath modules as
+datapath units. M49 was dropped because it does not build: it turns the step
+of a generate loop into a decrement, so the loop never ends, which Verilator
+refuses as an infinite loop and the simulator never finishes elaborating.
 
 A run that a checker assertion stops leaves no results file. Such a run counts
 as a kill when its log shows a test case running and failing, and as no build
 otherwise.
 
-The table holds 43 rows, 21 in control and 22 in datapath units. The
+The table holds 48 rows, 24 in control and 24 in datapath units. The
 following table lists them.
 
 .. csv-table:: Mutant table (deliberate test bugs)
@@ -863,8 +941,8 @@ following table lists them.
    :delim: tab
    :header-rows: 1
 
-The run kills 37 rows with failed test cases. Rows M07, M24, M28, M30, M36 and
-M40 survive their tests and are proved equivalent with eqy, by the jobs in
+The run kills 41 rows with failed test cases. Rows M07, M24, M28, M30, M36,
+M40 and M48 survive their tests and are proved equivalent with eqy, by the jobs in
 ``dv/mutants/equiv``, because the team's equivalence checker compares a
 netlist with its RTL and refused two RTL copies. No row is waived.
 ``make mutants`` runs the tests of the killed rows and the proofs, and fails
@@ -899,6 +977,15 @@ varies widely between runs of the same model, so the job starts a run that
 takes over two minutes again. With the fault of M38 in place of M40 the same
 job fails.
 
+M48 changes the reset value of the first atom of a spread job, which the
+engine drives on ``spr_job_first``. The value is loaded when a spread is
+checked, before the job is offered, and the spread unit takes it only with
+``spr_job_valid``. The job ``spread_first_reset`` therefore compares
+``spr_job_first`` masked with ``spr_job_valid``, through the wrapper
+``spread_first_taken.v``, and proves the valid register in one piece with the
+first atom. Without the mask the same job fails, with the all-ones value on
+the port in the first cycle after reset.
+
 The scatter unit's read-out was rewritten for exports, so the job
 ``scatter_store_reset`` keeps the new read-out in the piece proved with the
 bank registers: the bank selects and rows of each read (``rd_*_reg``,
@@ -924,6 +1011,7 @@ last to finish, about ten minutes after the tests.
    M30  type_table_extend         proved  9
    M36  table_slot_reset          proved  10
    M40  import_record_left_reset  proved  151
+   M48  spread_first_reset        proved  7
    ===  ========================  ======  ========
 
 
@@ -1044,10 +1132,10 @@ layouts, synthesis and full-box simulations (Known Issues, K16).
 7.1 Unit layouts
 ----------------
 
-The small build synthesizes to about 820,000 cells (``make gates``) and the
-large build to about 3.19 million (``make synth``), so the block is laid out
-unit by unit. ``make pnr`` synthesizes each unit alone with the block's
-constraints and lays it out with the stock OpenROAD-flow-scripts flow from the
+The small build synthesizes to about 1.02 million cells and the large build
+to about 3.58 million (``make synth``), so the block is laid out unit by unit.
+``make pnr`` synthesizes each unit alone with the block's constraints and lays
+it out with the stock OpenROAD-flow-scripts flow from the
 one configuration in ``pnr/``, on ASAP7 at the slow (WC) and fast (BC) corners
 with a 2.5 ns clock. Every unit keeps the small build's parameters except the
 scatter unit, which keeps 4 of its 8 banks (48 of its 96 register-file
@@ -1121,14 +1209,15 @@ picoseconds and times in minutes, synthesis included.
    vmd_list_streamer       small build  135,069  0       554.0     21.5     1265.4    14.2     0      11.1     pass
    vmd_scatter             4 banks      58,740   48      716.1     32.6     1261.9    20.6     0      4.9      pass
    vmd_dma                 small build  65,111   16      462.1     23.8     1246.3    18.6     0      3.6      pass
-   vmd_atom_store          small build  13,906   16      1236.5    16.7     1568.3    15.3     0      1.7      pass
-   vmd_desc_engine         small build  26,983   0       293.6     27.3     1158.3    14.6     0      1.4      pass
+   vmd_atom_store          small build  17,679   16      1273.9    31.5     1611.2    27.2     0      1.4      pass
+   vmd_desc_engine         small build  27,904   0       278.0     14.2     1151.3    14.8     0      2.2      pass
    vmd_gather_sched        small build  14,218   0       595.0     56.9     1181.3    20.8     0      2.6      pass
    large-vmd_gather_sched  large build  107,431  0       282.3     50.9     1072.4    16.8     0      11.2     pass
-   vmd_regs                small build  5,951    0       1136.2    41.8     1350.7    17.9     0      0.9      pass
+   vmd_regs                small build  6,388    0       1229.3    41.0     1367.1    18.2     0      0.8      pass
    vmd_reduce              small build  6,375    0       688.4     48.1     1609.2    22.3     0      2.4      pass
    vmd_halo_import         small build  12,025   8       1065.1    39.9     1372.9    19.9     0      2.0      pass
    vmd_list_builder        small build  162,034  24      454.2     31.6     1168.1    15.6     0      6.1      pass
+   vmd_spread              small build  52,527   0       338.3     44.2     1369.3    20.9     0      2.2      pass
    ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
 
 The M4 obstruction of the ``fakeregfile`` macros leaves a strip open between
@@ -1139,23 +1228,33 @@ strip, which gave 1,292 violations in the DMA and 4,570 in the scatter unit.
 its pins lie midway between M5 tracks, and blocks M5 over the open strip. The
 wiring check finds no fault in any unit.
 
+The spread unit's worst setup path at the slow corner runs inside the z-axis
+weights, from a cube register to an outer weight register, and its worst hold
+path at the fast corner from a read row register to the ``rd_row`` output.
+Synthesis of the unit alone gave 46,570 cells and 6,945 registers and
+estimated 25 ps of setup slack. The descriptor engine's worst setup path runs
+from the ``desc_data`` input into the fetch stage's word register.
+
 Every row comes from the unit's own ``pnr-<unit>`` target, run two at a time
 with two cores each (``PNR_CORES=2``) on a shared eight-core machine, so the
 times depend on its load. The force pipeline row was run alone with four
 cores (``PNR_CORES=4``) on the RTL with the skewed-box geometry (``PIPE_LAT``
-of 44), with its sub-modules kept (section 7.2). The register block row was
-run on the RTL with the off-diagonal box registers, and both gather scheduler
-rows on the RTL whose drain wait follows that ``PIPE_LAT``. The list streamer, atom store and
-reduction unit did not change for triclinic boxes and were rerun with the new
-port timing. The scatter unit, DMA, descriptor engine and halo import unit
-rows come from the RTL with halo export and import, laid out one at a time.
-The halo import unit keeps its 32-beat index buffer in eight
-``fakeregfile_64x64`` macros. The list builder, the DMA, the atom store, the
-descriptor engine and the register block rows come from the RTL of release
-1.3, laid out one at a time with two cores each on a machine shared with test
-jobs. The list builder is laid out flat at the small build's size with its
-cell RAM in 16 ``fakeregfile_128x64`` macros and its output buffer in eight
-``fakeregfile_64x64`` macros. ``make pnr`` was not run in one piece. The
+of 44), with its sub-modules kept (section 7.2). Both gather scheduler rows
+were run on the RTL whose drain wait follows that ``PIPE_LAT``. The list
+streamer and reduction unit did not change for triclinic boxes and were rerun
+with the new port timing. The scatter unit and halo import unit rows come
+from the RTL with halo export and import, laid out one at a time. The halo
+import unit keeps its 32-beat index buffer in eight
+``fakeregfile_64x64`` macros. The list builder and DMA rows come from the RTL
+of release 1.3, laid out one at a time with two cores each on a machine
+shared with test jobs. The list builder is laid out flat at the small build's
+size with its cell RAM in 16 ``fakeregfile_128x64`` macros and its output
+buffer in eight ``fakeregfile_64x64`` macros. The spread unit, atom store,
+descriptor engine and register block rows come from the RTL of release 1.4,
+with charge spreading, laid out two at a time with two cores each on a
+machine shared with test jobs, the descriptor engine beside the full-size
+synthesis. The spread unit is laid out flat with the small build's 8 banks
+and holds no macro. ``make pnr`` was not run in one piece. The
 ideal-timing column of the hold buffer table comes from the same targets run
 with the release 1.0 constraints.
 
@@ -1196,13 +1295,14 @@ for the layouts of section 7.1 are given in the following table.
    vmd_scatter             proved  31
    vmd_dma                 proved  15
    vmd_atom_store          proved  2
-   vmd_desc_engine         proved  10
+   vmd_desc_engine         proved  9
    vmd_gather_sched        proved  19
    large-vmd_gather_sched  proved  103
    vmd_regs                proved  2
    vmd_reduce              proved  9
    vmd_halo_import         proved  4
    vmd_list_builder        proved  53
+   vmd_spread              proved  24
    ======================  ======  ========
 
 The flat netlist of the force pipeline could not be proved. Two attempts
@@ -1294,11 +1394,14 @@ writes the memory image and the register writes from the model's scenario
 code and compares every byte of the 512 force records and the trailer with
 the model.
 
-The results of ``make gates`` on the RTL of release 1.3 are given in the
-following table. The small build synthesized to 969,207 cells, and the
-simulation took 20 s. The short step does not run BUILD_LIST, so the list
-builder's netlist is checked only for known control outputs from reset. The step ends with the fence
-interrupt 3,480 cycles after the first register write.
+The results of ``make gates`` on the RTL of release 1.4 are given in the
+following table. The small build synthesized to 1,015,601 cells, and the
+simulation took 18 s. The short step runs neither BUILD_LIST nor
+SPREAD_CHARGES, so the netlists of the list builder and the spread unit are
+checked only for known control outputs from reset. Among these are
+``m_axis_grid_tvalid``, which must be low in reset, and ``m_axis_grid_tlast``,
+with ``m_axis_grid_tready`` held high. The step ends with the fence interrupt
+3,480 cycles after the first register write.
 
 .. table:: Gate-level cases
 

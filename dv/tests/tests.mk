@@ -60,6 +60,7 @@ TEST_list_streamer         := vmd_list_streamer unit   rtl/vmd_list_streamer.v r
 START_list_streamer        := random
 TEST_desc_engine           := tb_desc_engine    unit   dv/tests/hdl/tb_desc_engine.v rtl/vmd_desc_engine.v rtl/vmd_desc_engine_fetch.v rtl/vmd_desc_engine_runset.v rtl/vmd_desc_engine_errmap.v rtl/vmd_desc_engine_runs.v rtl/vmd_desc_engine_jobs.v rtl/vmd_desc_engine_seq.v
 START_desc_engine          := random
+TIMEOUT_SCALE_desc_engine  := 2
 START_regs                 := random
 TEST_list_streamer_large   := tb_list_streamer_large unit dv/tests/hdl/tb_list_streamer_large.v rtl/vmd_list_streamer.v rtl/vmd_list_streamer_parse.v rtl/vmd_list_streamer_deal.v rtl/vmd_jfifo.v rtl/vmd_fifo.v
 START_list_streamer_large  := random

@@ -25,13 +25,12 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          the pops of the same cycle                      does not change any result
    K7    one-entry lists issue at about 8 cycles per     no target covers it, and water-box lists are about 100 entries
          list                                            long
-   K14   the builds meet the clock by 2 ps (small) and   by the synthesis estimate of ``make synth``. The latest path of the
-         82 ps (large) by the synthesis estimate         small build is the signed-term stage of the triclinic geometry
-                                                         and that of the large build runs from the DMA's descriptor buffer
-                                                         into the engine's fetch, each within the one-add rule. The list
-                                                         builder alone estimates 3 ps on the filter's threshold setup. The
-                                                         unit layouts have at least 293 ps of setup slack at the slow
-                                                         corner
+   K14   the builds meet the clock by 4 ps (small) and   by the synthesis estimate of ``make synth``. The latest paths of
+         68 ps (large) by the synthesis estimate         both builds lie in force pipeline logic that did not change in
+                                                         release 1.4, the energy sum of the small build and a dispersion
+                                                         lane's Horner step of the large build, each within the one-add
+                                                         rule. The spread unit alone estimates 25 ps. The unit layouts have
+                                                         at least 278 ps of setup slack at the slow corner
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
                                                          it
@@ -85,10 +84,10 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K31   the BUILD_LIST top-level decomposition on the   every region's window spans the whole four-cell grid, so every
          reduced box duplicates no cell                  region holds all 768 atoms. Duplicated cells are tested by the
                                                          full-box split of the large build in ``make test-full`` only
-   K32   the gate-level case does not run BUILD_LIST     ``make gates`` runs a short step of loads, one RUN_PAIRS and a
-                                                         store, so the list builder's netlist is checked only for known
-                                                         control outputs from reset. Its routed netlist is proved equal to
-                                                         its RTL
+   K32   the gate-level case runs neither BUILD_LIST     ``make gates`` runs a short step of loads, one RUN_PAIRS and a
+         nor SPREAD_CHARGES                              store, so the netlists of the list builder and the spread unit are
+                                                         checked only for known control outputs from reset. Their routed
+                                                         netlists are proved equal to their RTL
    K33   an error report, an abort and a FENCE,          the spread unit sends every beat it owes before it is idle, so a
          LOAD_ATOMS or BUILD_LIST behind a spread wait   grid unit that never takes a beat holds them without a bound. The
          for the grid unit without a bound               Interface Specification, section 8.8, makes taking every beat a

@@ -677,6 +677,88 @@ async def abort_between_packets(dut):
     await env.finish()
 
 
+def ready_for(sink, total):
+    """tready high until total beats have been transferred in all, then low."""
+    while True:
+        yield int(len(sink.transfers) < total)
+
+
+@cocotb.test()
+async def abort_with_last_beat_presented(dut):
+    """Abort while the tlast beat waits on tready: that beat ends the packet, and no closing beat follows."""
+    env = await vmd_env.make_env(dut)
+    count = 8
+    await random_atoms_loaded(env, count)
+    beats = vmd_env.GRID_BEATS_PER_ATOM * count
+    mark = len(env.grid.transfers)
+    env.grid.pattern = ready_for(env.grid, mark + beats - 1)
+    await env.submit([spread_charges(0, count), image.fence(True)], model_stop=1)
+    await env.grid.wait_beats(mark + beats - 1, vmd_env.spread_timeout(count))
+    await env.grid.wait_presented(2000)
+    await ClockCycles(dut.clk, 20)
+    assert env.grid.held is not None and env.grid.held.last, "the beat waiting on tready is not the tlast beat"
+    await env.abort()
+    await ClockCycles(dut.clk, 200)
+    assert len(env.grid.transfers) == mark + beats - 1, "a beat transferred with tready low"
+    assert (await env.reg("STATUS")) & model.STATUS_ABORT_BUSY, "abort ended with the tlast beat waiting"
+    env.grid.ready_random(0.5)
+    await finish_abort(env)
+
+    sent = env.grid.transfers[mark:]
+    assert len(sent) == beats, "%d beats for a spread of %d" % (len(sent), beats)
+    assert sent[-1].beat.last and not closing_beats(sent), "closing beats at %s" % closing_beats(sent)
+    env.log.info("abort with the tlast beat presented: %d beats, the packet ended by its own tlast", len(sent))
+    await env.check_registers()
+
+    env.log.info("clean step: %s", env.grid.random_ready())
+    await vmd_env.spread_and_fence(env, [(0, count)])
+    await env.check_registers()
+    await env.finish()
+
+
+@cocotb.test()
+async def abort_before_first_beat(dut):
+    """Abort while a spread waits for a bank that a run reads every cycle: no beat at all, no closing beat."""
+    env = await vmd_env.make_env(dut)
+    banks = env.cfg["banks"]
+    box, nlist, table_set = vmd_env.water_case(WATER_ATOMS, 44)
+    lists = [(i, j[j % banks == BUSY_BANK], c[j % banks == BUSY_BANK]) for i, j, c in nlist.lists]
+    busy = vmd_env.leading_lists(water.NeighborList([entry for entry in lists if len(entry[1])]), BUSY_PAIRS)
+    buffers = await env.write_inputs(box, table_set, [busy])
+    await env.set_box(box.box_reg)
+    await env.submit(scenario.load_descriptors(buffers, box.count, box.ntypes) + [image.fence(True)])
+    await env.wait_fence(40000)
+    address, count, npairs = buffers.lists[0]
+    atom = BUSY_BANK + 3 * banks
+    env.grid.ready_high()
+
+    await env.write_reg("CNT_CTRL", 1)
+    mark = len(env.grid.transfers)
+    run_placed = await env.submit([image.run_pairs(address, count, npairs)], model_stop=0)
+    await wait_reg(env, "CNT_ISSUE", lambda v: v >= npairs // 4, env.step_timeout(npairs))
+
+    # The model stays stopped before the run, which the abort cuts
+    tail, _ = env.put([spread_charges(atom, 1), image.fence(True)])
+    await env.raw_write("RING_TAIL", tail)
+    env.model.hand_over(tail, stop_before=run_placed[0])
+    env.grid.expect_spread(box.frac, box.charges, atom, 1, env.model.regs["SPREAD_GRID"])
+    await ClockCycles(dut.clk, 100)
+    issued = await env.reg("CNT_ISSUE")
+    assert issued < npairs, "the run ended before the abort"
+    assert len(env.grid.transfers) == mark and env.grid.held is None, "the spread sent a beat beside the run"
+    await env.abort(runs_cut=1)
+    await finish_abort(env)
+    assert len(env.grid.transfers) == mark, "%d beats after an abort before the first beat" % (
+        len(env.grid.transfers) - mark)
+    env.log.info("abort before the first beat: %d of %d pairs issued, no beat sent", issued, npairs)
+    await env.check_registers()
+
+    env.log.info("clean step: %s", env.grid.random_ready())
+    await vmd_env.spread_and_fence(env, [(atom, 1)])
+    await env.check_registers()
+    await env.finish()
+
+
 async def reset_mid_spread(dut, ready_low):
     env = await vmd_env.make_env(dut)
     count = 256

@@ -742,9 +742,11 @@ async def abort_before_first_beat(dut):
     await env.raw_write("RING_TAIL", tail)
     env.model.hand_over(tail, stop_before=run_placed[0])
     env.grid.expect_spread(box.frac, box.charges, atom, 1, env.model.regs["SPREAD_GRID"])
-    await ClockCycles(dut.clk, 100)
+    await ClockCycles(dut.clk, 800)
     issued = await env.reg("CNT_ISSUE")
     assert issued < npairs, "the run ended before the abort"
+    head = await env.reg("RING_HEAD")
+    assert head == (tail - 1) % env.ring.size, "RING_HEAD %d: the spread was not taken beside the run" % head
     assert len(env.grid.transfers) == mark and env.grid.held is None, "the spread sent a beat beside the run"
     await env.abort(runs_cut=1)
     await finish_abort(env)

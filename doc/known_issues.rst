@@ -34,15 +34,15 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
                                                          it
-   K16   continuous integration takes about 50 minutes   51 minutes (3,060 s) in a clean-clone run of ``.ci/run`` with an
-         on an eight-core machine, over the half hour    empty HOME on an eight-core machine that also ran layouts,
-         it aims at                                      synthesis and full-box simulations. Every step takes its
-                                                         parallelism from the core count, and the mutant proofs run beside
-                                                         the mutant tests. The steps still run one after another: about 11
-                                                         minutes for lint and tests, 8 for elaboration and proofs, 14 for
-                                                         mutants, most of it one mutant proof, and 18 for coverage, which
-                                                         builds its models and runs every module again. A two-core machine
-                                                         needs longer
+   K16   continuous integration takes about 46 minutes   46 minutes (2,769 s) in a clean-clone run of ``.ci/run`` with an
+         on an eight-core machine, over the half hour    empty HOME on an eight-core machine that also ran two full-box
+         it aims at                                      simulations and proof jobs, with a load average of 11 to 16.
+                                                         ``make check`` now runs elaboration, proofs and mutants (20 and
+                                                         19 minutes) beside lint and tests (27) and coverage (19), so the
+                                                         run takes the longer lane. The proofs of that run still held one
+                                                         task that ran to its 900 s limit, since replaced by the shorter
+                                                         tasks of the Verification document, section 4.2. The release 1.3
+                                                         run took 51 minutes. A two-core machine needs longer
    K17   the reference model keeps the fraction sign     the Interface Specification clears the sign of a zero component
          of a component whose distance is zero           and the RTL follows it. No force, energy or virial depends on it,
                                                          so no test can see the difference

@@ -749,10 +749,14 @@ BUILD_LIST executes.
 -----------
 
 The tasks, their engines and their results are given in the following table.
-Every proof is complete, none is bounded. The results and times are those of
-the ``make formal`` step of one clean-clone run of ``.ci/run`` on the RTL of
-release 1.3, all seventeen tasks eight at a time on a machine shared with
-layout and test jobs. The times are the process times that SymbiYosys
+Every proof of the earlier units and the spread unit's bank and hold proofs
+are complete. The spread datapath tasks are bounded at the depths given. The
+results and times of the first seventeen rows are those of the ``make formal``
+step of one clean-clone run of ``.ci/run`` on the RTL of release 1.3, all
+seventeen tasks eight at a time on a machine shared with layout and test jobs.
+Those of the spread rows come from one ``make formal`` of all 35 tasks in a
+clean clone of the release 1.4 tree, eight at a time on a loaded machine, in
+which every task passed. The times are the process times that SymbiYosys
 reports.
 
 .. table:: Proof tasks
@@ -777,6 +781,21 @@ reports.
    vmd_scatter cover_b2               6           smtbmc, Yices       all 6 covers reached, last in step 12  1
    vmd_list_builder_pack capacity_b4  7           smtbmc, Bitwuzla    proved, k-induction at depth 4         41
    vmd_list_builder_pack entries_b4   8           smtbmc, Bitwuzla    proved, k-induction at depth 4         88
+   vmd_spread bank_b8                 10          abc pdr             proved                                 9
+   vmd_spread hold_b8                 11          abc pdr             proved                                 73
+   vmd_spread_weights weights         12          smtbmc, Bitwuzla    proved to depth 9                      16
+   vmd_spread_weights bounds          12          smtbmc, Bitwuzla    proved to depth 9                      1
+   vmd_spread_weights cover           12          smtbmc, Bitwuzla    all covers reached                     0
+   vmd_spread_prod row_bound          12          smtbmc, Bitwuzla    proved to depth 4                      35
+   vmd_spread_prod point_bound        12          smtbmc, Bitwuzla    proved to depth 7                      125
+   vmd_spread_prod row_value          12          smtbmc, Yices       proved to depth 5                      0
+   vmd_spread_prod point_value        12          smtbmc, Yices       proved to depth 8                      1
+   vmd_spread_prod rows               12          smtbmc, Yices       proved to depth 9                      27
+   vmd_spread_prod column_0 to _3     12          smtbmc, Yices       proved to depth 9, one task each       78 to 133
+   vmd_spread_prod cover              12          smtbmc, Yices       all covers reached                     0
+   vmd_spread_calc plane              12          smtbmc, Bitwuzla    proved to depth 14                     0
+   vmd_spread_calc flow               12          smtbmc, Bitwuzla    proved to depth 22                     0
+   vmd_spread_calc cover              12          smtbmc, Bitwuzla    all covers reached                     1
    =================================  ==========  ==================  =====================================  ========
 
 The cover tasks show that the proofs are not vacuous. A bank refuses a grant,
@@ -994,11 +1013,15 @@ old read-out it fails on the output FIFO, because the upper bank select of a
 held read (``hold_up_sel``) is then cut loose from the bank that was read.
 
 In the ``make mutants`` step of the clean-clone integration run of release
-1.3, on a machine shared with layout and test jobs, all 37 tested rows were
-killed and the six proofs passed again. The wall-clock times of the proofs in
-the following table are those of the release 1.2 run of each eqy job. In the
-release 1.3 run the proofs ran beside the mutant tests, and M24's job was the
-last to finish, about ten minutes after the tests.
+1.4, on a machine loaded with two full-box simulations and proofs, the seven
+proofs passed and 38 of the 41 tested rows were killed. Two register rows (M31
+and M32) had moved with the new register lines and were reported as gone, and
+M11 ran into the wall-clock limit of its test module, which had grown by the
+spread cases. M31 and M32 were moved to their lines with ``mutants.py follow``,
+the descriptor engine module was given twice the time limit
+(``TIMEOUT_SCALE_desc_engine``), and the three rows were run again alone, each
+killed. The wall-clock times of the proofs in the following table are those of
+the release 1.2 run of each eqy job, and for M48 that of its own run.
 
 .. table:: Equivalence proofs of the surviving rows
 
@@ -1092,39 +1115,42 @@ run of section 6.3.
 -----------
 
 The figures of the run of ``make coverage`` with ``SEED=1`` in the clean-clone
-run of the continuous integration script on the RTL of release 1.3, in which
-all 304 test cases passed and sixteen full-box cases were skipped as in
-``make test``, are given in the following table. That run reached 161 of the
-162 cover points. The one it missed, a drain while a builder write burst sends
-its beats, is reached by ``test_build_drain_in_burst`` of ``dma_build``, added
-after it. The table merges the coverage of that run with new runs of the
-three modules whose tests changed after it (``dma_build``, ``top_build`` and
-``top_build_errors``), on the same RTL, by the same report script.
+run of the continuous integration script on the RTL of release 1.4, in which
+all 351 test cases passed and eighteen full-box cases were skipped as in
+``make test``, are given in the following table. That run reached 173 of the
+175 cover points. The two it missed, an abort while a spread job is held and
+none of its beats has been presented, and an abort while the ``tlast`` beat
+of a packet waits on ``tready``, are reached by ``abort_before_first_beat``
+and ``abort_with_last_beat_presented`` of ``top_spread``, added after it. The
+table merges the coverage of that run with a new run of ``top_spread`` on the
+same RTL, by the same report script.
 
-The 18 lines not reached are the unused body of a constant function of the
+The 19 lines not reached are the unused body of a constant function of the
 filter lane, which synthesis evaluates at elaboration, drains of the engine's
-fetch unit in two of its states, the default arms of three state machines, and
+fetch unit in two of its states, the default arms of four state machines, and
 the carries into the upper 32 address bits of the import unit's index and
 record jobs and of the packer's write jobs, which need a list or an index
 list that crosses a 4 GB boundary. The branches not reached are those carries,
-the import unit's stop while its add register is still full, a drain or write
-error arriving in the two cycles in which the engine forms a built list's
-length, the sequencer's arm after a range check whose descriptor is not taken,
-and a carry select of the force stage.
+a drain in two states of the fetch unit, which the fetch no longer passes
+through while it waits for a doorbell, the import unit's stop while its add
+register is still full, a drain or write error arriving in the two cycles in
+which the engine forms a built list's length, the sequencer's arm after a
+range check whose descriptor is not taken, and a carry select of the force
+stage. Every line and branch of the spread unit is reached.
 
 .. table:: Coverage results
 
    ==========================================  ========  ==================  ===================
    Figure                                      Target    Measured            Make target
    ==========================================  ========  ==================  ===================
-   line coverage of ``rtl/``                   >= 90%    99.5% (3754/3772)   ``make coverage``
-   branch coverage of ``rtl/``                 >= 90%    99.3% (1264/1272)   ``make coverage``
-   cover points reached                        all       162 of 162          ``make coverage``
+   line coverage of ``rtl/``                   >= 90%    99.5% (4152/4171)   ``make coverage``
+   branch coverage of ``rtl/``                 >= 90%    99.2% (1386/1396)   ``make coverage``
+   cover points reached                        all       175 of 175          ``make coverage``
    ==========================================  ========  ==================  ===================
 
-The whole continuous integration script (lint, test, elab, formal, mutants and
-coverage) took 51 minutes in that run, on an eight-core machine that also ran
-layouts, synthesis and full-box simulations (Known Issues, K16).
+The whole continuous integration script took 46 minutes in that run, on an
+eight-core machine that also ran two full-box simulations and proof jobs
+(Known Issues, K16).
 
 7. Sign-off
 ===========

@@ -46,6 +46,11 @@ exactly its charge. Spreading uses only the bank cycles that the force
 pipelines leave free, so it runs beside RUN_PAIRS without changing the run's
 timing or results.
 
+For free-energy runs each atom carries a group of 0 to 3. A RUN_PAIRS with its
+``groups`` flag set also adds the Lennard-Jones and the Coulomb energy of every
+pair into the sums of the pair's two groups, and STORE_GROUPS writes these
+twenty sums to memory. Forces and the virial are not split by group.
+
 Every sum in the block is an integer sum. The stored forces, energy and virial
 are therefore identical for every order in which pairs are listed, dealt to
 pipelines or delayed by memory, and the forces on all atoms sum to exactly zero
@@ -166,7 +171,8 @@ While ``rst_n`` is low, every VALID and READY output of both interfaces is low,
 ARESETn of ``m_axis_grid``. A packet that is open when reset is asserted is
 abandoned without a closing beat, so the grid unit must be reset with the
 block. Every register returns to its reset value, the sums of
-energy, virial and the pipelines' local sums are zero, every load-valid flag is
+energy, virial and the pipelines' local sums are zero, every group sum is
+zero, every load-valid flag is
 clear, so no built list is held, and every counter is zero.
 
 When ``rst_n`` rises, the register interface accepts transfers in the first
@@ -407,12 +413,14 @@ opcode does not use are reserved and must be zero.
    7:0      opcode    table 5.3
    8        irq       FENCE: raise the fence interrupt on completion
    9        clear     STORE_FORCES: clear accumulators, energy and virial;
-                      EXPORT_FORCES: clear the exported accumulators
+                      EXPORT_FORCES: clear the exported accumulators;
+                      STORE_GROUPS: clear the group sums
    10       energy    RUN_PAIRS: accumulate potential energy
    11       virial    RUN_PAIRS: accumulate the virial
    12       built     RUN_PAIRS: run the built list (section 8.5)
    12       excl      BUILD_LIST: read exclusion rows (section 6.8)
-   15:13    reserved
+   13       groups    RUN_PAIRS: accumulate the group sums (section 7.9)
+   15:14    reserved
    22:16    arg       LOAD_TABLE: kernel slot 0 to 7; LOAD_TYPES: ntypes 1 to 64
    31:23    reserved
    63:32    count     LOAD_ATOMS: atoms 1 to capacity; RUN_PAIRS: i-lists;
@@ -421,7 +429,7 @@ opcode does not use are reserved and must be zero.
                       0 allowed; SPREAD_CHARGES: atoms from 1
    127:64   address   base address, 64-byte aligned (force records for
                       EXPORT_FORCES and IMPORT_FORCES, the list for
-                      BUILD_LIST)
+                      BUILD_LIST, the group sums for STORE_GROUPS)
    159:128  npairs    RUN_PAIRS: j entries in the list
    159:128  first     EXPORT_FORCES: first atom exported;
                       SPREAD_CHARGES: first atom spread
@@ -435,7 +443,8 @@ opcode does not use are reserved and must be zero.
 Bits 255:192 are reserved for every opcode other than IMPORT_FORCES and
 BUILD_LIST, and bits 191:160 for every opcode other than BUILD_LIST. A
 SPREAD_CHARGES uses only ``opcode``, ``count`` and ``first``, and every other
-bit of it, ``address`` and the flag bits included, is reserved. The
+bit of it, ``address`` and the flag bits included, is reserved. A
+STORE_GROUPS uses only ``opcode``, ``clear`` and ``address``. The
 ``count``, ``address`` and ``npairs`` fields of a RUN_PAIRS with ``built`` set
 are reserved.
 
@@ -464,6 +473,7 @@ The opcodes are given in the following table.
                          atoms to ``address``, at most ``count`` words
    0x0A  SPREAD_CHARGES  sends the grid contributions of atoms ``first`` to
                          ``first + count - 1`` on ``m_axis_grid``
+   0x0B  STORE_GROUPS    writes the twenty group sums to ``address``
    ====  ==============  =======================================================
 
 Every other opcode is a bad descriptor. A RUN_PAIRS may have zero lists and
@@ -488,6 +498,8 @@ the ``cells`` address of a BUILD_LIST and, with ``excl`` set, its ``rows``
 address. A nonzero ``rows`` address without ``excl`` counts as a reserved bit
 set. When a descriptor has several faults, the lowest cause code of table 9.1
 is reported. A RUN_PAIRS stopped at decode does not count in ``RUNS_STARTED``.
+STORE_GROUPS needs nothing loaded, so it can run before any atoms are loaded
+and then writes zeros.
 
 The range of an EXPORT_FORCES depends on ``ATOM_COUNT``, which an earlier
 LOAD_ATOMS can change, so it is checked when the descriptor is taken, after
@@ -543,7 +555,8 @@ following table gives its fields.
    63:32    y       unsigned fraction of box vector b, 2^-32
    95:64    z       unsigned fraction of box vector c, 2^-32
    101:96   type    0 to 63
-   111:102  —       ignored
+   103:102  group   0 to 3, read by RUN_PAIRS with ``groups`` set
+   111:104  —       ignored
    127:112  charge  signed, 2^-12 e
    =======  ======  ==========================================
 
@@ -787,6 +800,28 @@ The value at bits ``32(4b+c)`` belongs to grid point
 follow from the first indices. A closing beat (section 9.3) has ``tdata``
 zero, ``tuser`` bits 26:0 zero, the abort bit set and ``tlast`` set, and adds
 nothing.
+
+6.11 Group sums
+---------------
+
+STORE_GROUPS writes three beats (192 bytes) from ``address``. The ten group
+pairs p are numbered as in section 7.9, and each holds two 64-bit sums in the
+unit of the potential energy. The following table gives the layout.
+
+.. table:: Group sums in memory
+
+   ===================  =============================================
+   Bytes                Field
+   ===================  =============================================
+   16p to 16p + 7       Lennard-Jones sum of group pair p, signed,
+                        2^-32 kJ/mol
+   16p + 8 to 16p + 15  Coulomb sum of group pair p, signed,
+                        2^-32 kJ/mol
+   160 to 191           zero
+   ===================  =============================================
+
+Every strobe of the three beats is high. With ``clear`` set, each sum is set
+to zero as it is read out.
 
 7. Arithmetic
 =============
@@ -1055,6 +1090,34 @@ values of an atom sum to exactly ``q x 2^16``, an
 atom of charge -q gives exactly the negated values of one of charge q, and a
 charge of zero gives 64 zeros.
 
+7.9 Group sums
+--------------
+
+Bits 103:102 of an atom record give its group, 0 to 3. The ten unordered
+group pairs are numbered p = 0 to 9 in the order (0,0), (0,1), (0,2), (0,3),
+(1,1), (1,2), (1,3), (2,2), (2,3), (3,3), and a pair of atoms whose groups are
+a and b belongs to group pair (min(a, b), max(a, b)). The i atom's group is
+read from its record together with its position, type and charge.
+
+For every pair of a RUN_PAIRS with ``groups`` set, the block adds
+``e_disp + e_rep`` to the Lennard-Jones sum of the pair's group pair and
+``e_elec`` to its Coulomb sum, where each ``e_lane`` is the lane energy of
+section 7.4 (zero for a lane that the class map turns off). Both sums are
+modulo 2^64. A pair at or beyond the cutoff adds zero to both. The
+electrostatic lane carries the Ewald correction of excluded pairs and the
+scaled 1-4 pairs, as the class map selects. ``groups`` is independent of
+``energy``: a run with ``groups`` and without ``energy`` adds to the group sums
+and leaves the potential energy alone. A run without ``groups`` leaves the group
+sums alone, whatever the group bits of its atoms.
+
+Because the 64-bit limit of the pair energy never acts (section 7.5), the two
+addends of a pair add up to exactly the energy ``e`` that the potential energy
+receives. For runs that have both ``energy`` and ``groups`` set, the twenty
+sums added together therefore equal the potential energy added by the same
+runs, modulo 2^64. Like every sum of the block, the group sums do not depend
+on list order, pipeline assignment or backpressure, and the group sums of the
+regions of a decomposed system add up exactly to those of the whole system.
+
 8. Operation
 ============
 
@@ -1069,7 +1132,9 @@ read ahead while earlier runs are in flight, so back-to-back runs leave at most
 predecessor is not a RUN_PAIRS, waits until every earlier descriptor has
 finished its effect on the atom store, the tables and the accumulators.
 STORE_FORCES waits until every earlier pair has been added to its accumulator.
-EXPORT_FORCES and IMPORT_FORCES follow the same rule. A RUN_PAIRS after either
+EXPORT_FORCES and IMPORT_FORCES follow the same rule, and STORE_GROUPS waits
+until every earlier pair has been added to the group sums. A RUN_PAIRS after
+a STORE_GROUPS waits until the STORE_GROUPS has completed. A RUN_PAIRS after either
 of them waits until it has completed, so no pair is in flight while an import
 adds. A BUILD_LIST runs alone. It waits until every earlier descriptor has
 completed, and every later descriptor waits until the build has completed, so
@@ -1079,8 +1144,9 @@ since the previous FENCE, itself included, to ``COMPLETED`` and sets
 ``IRQ_STATUS`` bit 0 when its irq flag is set. A descriptor is completed when
 its effect ends: a run when its last pair issues, a load when its last write is
 done, a store or an export when its last write response has arrived, an import
-when its last record has been added to its accumulator and a build when its
-last write response has arrived. A descriptor cut short by an error or an abort
+when its last record has been added to its accumulator, a build when its
+last write response has arrived and a STORE_GROUPS when its last write
+response has arrived. A descriptor cut short by an error or an abort
 does not count, and an abort leaves ``COMPLETED`` as it is. The number of
 descriptors completed since the previous FENCE is kept through an error stop
 and an abort, so the first FENCE of the next ring also adds the descriptors
@@ -1152,6 +1218,17 @@ resource.
                                                       full, then the error is reported
    abort while a spread is held                       closing beat if a packet is open (9.3)
    reset while a spread is held                       ``tvalid`` low, no closing beat
+   STORE_GROUPS after RUN_PAIRS                       sees every pair of every earlier run
+   RUN_PAIRS after STORE_GROUPS with clear            adds to the cleared group sums only
+   RUN_PAIRS after STORE_GROUPS                       waits until the last write response
+   two overlapped runs, ``groups`` set on one only    only the pairs of the run with ``groups`` set
+                                                      are added to the group sums
+   STORE_FORCES and the group sums                    STORE_FORCES neither writes nor clears them
+   STORE_GROUPS and the energy and virial totals      STORE_GROUPS neither writes nor clears them
+   SPREAD_CHARGES beside STORE_GROUPS                 both proceed, neither changes the other
+   two STORE_GROUPS in a row                          in ring order; a clear by the first is seen
+   abort during a run with ``groups`` or during       drained, then every group sum is cleared
+   STORE_GROUPS
    =================================================  =============================================
 
 8.3 Run registers
@@ -1292,6 +1369,25 @@ following rules:
   resets the grid unit's sums and then has every block spread again, and it
   hands this block a ring that holds SPREAD_CHARGES only after that reset.
 
+8.9 Group sums in free-energy runs
+----------------------------------
+
+In an alchemical free-energy run, firmware gives the perturbed atoms the
+charges and types of the current lambda window and marks the groups of the
+system in the atom records (for example the ligand in group 1, a second
+perturbed part in group 2 and the rest in group 0). On each sampled step it
+runs the pairs with ``groups`` set and writes the sums with STORE_GROUPS, so
+the host obtains every interaction energy between two groups, split into its
+Lennard-Jones and Coulomb parts, and can weight the windows against each
+other. The sampled step is LOAD_ATOMS, SPREAD_CHARGES, RUN_PAIRS with
+``energy`` and ``groups``, STORE_FORCES with ``clear``, STORE_GROUPS with
+``clear`` and FENCE. Steps that are not sampled run without ``groups``.
+
+A STORE_GROUPS takes at most 20 x ``NUM_PIPES`` + 64 cycles from the cycle
+in which every earlier pair has been added to the cycle of its last write
+beat, while the write channel is ready. A RUN_PAIRS with ``groups`` has the
+same timing as without it.
+
 9. Errors, abort and interrupt
 ==============================
 
@@ -1330,7 +1426,8 @@ have not issued. Pairs already issued keep their contributions to both atoms,
 and every open i-list is closed, so its force sum reaches its accumulator. When
 everything in flight has drained, the block sets ``ERR_CAUSE``, ``ERR_ADDR`` (the
 address of the descriptor that failed, or of the RUN_PAIRS, STORE_FORCES,
-EXPORT_FORCES, IMPORT_FORCES or BUILD_LIST whose transfer failed), ``STATUS.STOPPED`` and ``IRQ_STATUS`` bit 1.
+EXPORT_FORCES, IMPORT_FORCES, BUILD_LIST or STORE_GROUPS whose transfer
+failed), ``STATUS.STOPPED`` and ``IRQ_STATUS`` bit 1.
 ``RING_HEAD`` then indexes the failing descriptor. Every descriptor before the
 failing one completes, so when two errors occur, the one of the earlier
 descriptor is reported. An AXI error on a list read names the RUN_PAIRS whose
@@ -1342,7 +1439,9 @@ their contributions, but neither run counts as completed. A failed descriptor re
 descriptor of the same read. A table or atom load cut short is
 marked not loaded. An IMPORT_FORCES that fails keeps the records added before
 its failing position (section 6.6), and an EXPORT_FORCES cut short by a write
-error may have cleared accumulators that it read before the error. A SPREAD_CHARGES taken before the stop is sent in full, and the error is
+error may have cleared accumulators that it read before the error. A
+STORE_GROUPS always reads all twenty sums, so one with ``clear`` that stops on
+a write error leaves every group sum zero. A SPREAD_CHARGES taken before the stop is sent in full, and the error is
 reported once its last beat has been transferred. The ring stays stopped until
 an abort.
 
@@ -1375,7 +1474,8 @@ point may be read. A build that stops leaves no built list (section 8.5).
 
 Writing 1 to ``CTRL.ABORT`` sets ``RING_HEAD`` and ``RING_TAIL`` to zero at
 once and sets ``STATUS.ABORT_BUSY``. The block drains all work in flight as for
-an error, clears the force accumulators, the energy and virial totals,
+an error, clears the force accumulators, the energy and virial totals, the
+group sums,
 ``ERR_CAUSE``, ``ERR_ADDR`` and ``STATUS.STOPPED``, sets ``IRQ_STATUS`` bit 2 and
 returns to idle. Ring registers written while ``ABORT_BUSY`` is set are kept and
 honoured once it clears. A write burst already addressed when the abort arrives

@@ -19,6 +19,8 @@ localparam REC_Y_LSB       = 32;
 localparam REC_Z_LSB       = 64;
 localparam REC_TYPE_LSB    = 96;
 localparam REC_CHARGE_LSB  = 112;
+localparam REC_GROUP_LSB   = 102;
+localparam ATOM_GROUP_W    = 2;
 localparam RECS_PER_BEAT   = 4;
 
 // ----------------------------------------------------------------------------
@@ -70,6 +72,7 @@ localparam DESC_CELL_LSB   = 128;
 localparam DESC_EXCL_LSB   = 192;
 localparam DESC_EXCL_BIT   = 12;
 localparam DESC_BUILT_BIT  = 12;
+localparam DESC_GROUPS_BIT = 13;
 
 localparam OP_LOAD_ATOMS   = 8'h01;
 localparam OP_LOAD_TABLE   = 8'h02;
@@ -81,6 +84,7 @@ localparam OP_EXPORT_FORCES = 8'h07;
 localparam OP_IMPORT_FORCES = 8'h08;
 localparam OP_BUILD_LIST   = 8'h09;
 localparam OP_SPREAD_CHARGES = 8'h0A;
+localparam OP_STORE_GROUPS = 8'h0B;
 
 // ----------------------------------------------------------------------------
 // Error causes
@@ -222,7 +226,8 @@ localparam RUN_TILT_LSB    = 199;
 localparam RUN_BOX_BX_LSB  = 199;
 localparam RUN_BOX_CX_LSB  = 231;
 localparam RUN_BOX_CY_LSB  = 263;
-localparam RUN_SET_W       = 295;
+localparam RUN_GROUPS_BIT  = 295;
+localparam RUN_SET_W       = 296;
 
 // ----------------------------------------------------------------------------
 // Latencies
@@ -240,6 +245,19 @@ localparam PIPE_LAT        = 44;
 // ----------------------------------------------------------------------------
 localparam RECORD_W        = 256;
 localparam TRAILER_W       = 512;
+
+// ----------------------------------------------------------------------------
+// Group sums: ten group pairs, each a Lennard-Jones and a Coulomb sum
+// ----------------------------------------------------------------------------
+// Sum s is the Lennard-Jones sum of group pair s / 2 when s is even and its
+// Coulomb sum when s is odd, which is also its place in the stored beats.
+localparam ATOM_GROUPS     = 4;
+localparam GROUP_PAIRS     = 10;
+localparam GROUP_PAIR_W    = 4;
+localparam GROUP_SUMS      = 20;
+localparam GROUP_SUM_W     = 5;
+localparam GROUP_BEATS     = 3;
+localparam SUMS_PER_BEAT   = 8;
 
 // ----------------------------------------------------------------------------
 // Halo import: index words and force records

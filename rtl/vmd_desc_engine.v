@@ -325,6 +325,7 @@ module vmd_desc_engine (
   wire head_energy;
   wire head_virial;
   wire head_option;
+  wire head_groups;
   wire [DESC_ARG_W-1:0] head_arg;
   wire [DESC_COUNT_W-1:0] head_count;
   wire [ADDR_W-1:0] head_addr;
@@ -432,6 +433,7 @@ module vmd_desc_engine (
       .run_ntypes  (ntypes),
       .run_energy  (head_energy),
       .run_virial  (head_virial),
+      .run_groups  (head_groups),
       .load_valid  (start_now),
       .load_tag    (start_tag),
       .needed_slots(needed_slots),
@@ -738,6 +740,7 @@ module vmd_desc_engine (
       .head_energy     (head_energy),
       .head_virial     (head_virial),
       .head_option     (head_option),
+      .head_groups     (head_groups),
       .head_arg        (head_arg),
       .head_count      (head_count),
       .head_addr       (head_addr),

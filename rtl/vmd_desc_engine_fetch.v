@@ -35,6 +35,7 @@ module vmd_desc_engine_fetch (
     head_energy,
     head_virial,
     head_option,
+    head_groups,
     head_arg,
     head_count,
     head_addr,
@@ -65,7 +66,7 @@ module vmd_desc_engine_fetch (
   localparam LIST_BEATS_W = JOB_BEATS_W;
   localparam WORDS_W = DESC_COUNT_W + 2;
   localparam ADDR_HI_W = ADDR_W - BEAT_BYTES_LOG2;
-  localparam ENTRY_FLAGS_W = DESC_EXCL_BIT - DESC_IRQ_BIT + 1;
+  localparam ENTRY_FLAGS_W = DESC_GROUPS_BIT - DESC_IRQ_BIT + 1;
   localparam CELL_HI_W = ADDR_W - DESC_NPAIRS_W;
   localparam CELL_HI_LSB = DESC_CELL_LSB + DESC_NPAIRS_W;
   localparam [QCNT_W-1:0] QDEPTH_COUNT = QDEPTH;
@@ -77,7 +78,8 @@ module vmd_desc_engine_fetch (
   localparam E_ENERGY_BIT = E_CLEAR_BIT + 1;
   localparam E_VIRIAL_BIT = E_ENERGY_BIT + 1;
   localparam E_OPTION_BIT = E_VIRIAL_BIT + 1;
-  localparam E_ARG_LSB = E_OPTION_BIT + 1;
+  localparam E_GROUPS_BIT = E_OPTION_BIT + 1;
+  localparam E_ARG_LSB = E_GROUPS_BIT + 1;
   localparam E_COUNT_LSB = E_ARG_LSB + DESC_ARG_W;
   localparam E_ADDR_LSB = E_COUNT_LSB + DESC_COUNT_W;
   localparam E_NPAIRS_LSB = E_ADDR_LSB + ADDR_HI_W;
@@ -126,6 +128,7 @@ module vmd_desc_engine_fetch (
   output wire head_energy;
   output wire head_virial;
   output wire head_option;
+  output wire head_groups;
   output wire [DESC_ARG_W-1:0] head_arg;
   output wire [DESC_COUNT_W-1:0] head_count;
   output wire [ADDR_W-1:0] head_addr;
@@ -373,9 +376,10 @@ module vmd_desc_engine_fetch (
       // half of the cell table address for a list build, whose exclusion
       // table address sits in the index field. A spread has no address, so
       // a set address bit is a reserved bit, which outranks MISALIGNED.
-      wire reserved_common = (|desc[15:DESC_EXCL_BIT+1]) || (|desc[31:23]);
+      wire reserved_common = (|desc[15:DESC_GROUPS_BIT+1]) || (|desc[31:23]);
       wire reserved = reserved_common || built_fields ||
           (option && !(is_run || is_build)) ||
+          (desc[DESC_GROUPS_BIT] && !is_run) ||
           ((|cell_hi) && !is_build) ||
           (desc[DESC_IRQ_BIT] && !is_fence) ||
           (desc[DESC_CLEAR_BIT] && !(is_store || is_export)) ||
@@ -417,7 +421,7 @@ module vmd_desc_engine_fetch (
           d1_index_reg[lane*RING_IDX_W+:RING_IDX_W] <=
               inject ? job_next_reg : {job_beat_index_reg[RING_IDX_W-1:1], lane == 1};
           d1_kind_reg[lane*KIND_W+:KIND_W] <= opcode[KIND_W-1:0];
-          d1_flags_reg[lane*ENTRY_FLAGS_W+:ENTRY_FLAGS_W] <= desc[DESC_EXCL_BIT:DESC_IRQ_BIT];
+          d1_flags_reg[lane*ENTRY_FLAGS_W+:ENTRY_FLAGS_W] <= desc[DESC_GROUPS_BIT:DESC_IRQ_BIT];
           d1_arg_reg[lane*DESC_ARG_W+:DESC_ARG_W] <= arg;
           d1_count_reg[lane*DESC_COUNT_W+:DESC_COUNT_W] <= count;
           d1_addr_reg[lane*ADDR_HI_W+:ADDR_HI_W] <= addr[ADDR_W-1:BEAT_BYTES_LOG2];
@@ -519,6 +523,7 @@ module vmd_desc_engine_fetch (
   assign head_energy = head[E_ENERGY_BIT];
   assign head_virial = head[E_VIRIAL_BIT];
   assign head_option = head[E_OPTION_BIT];
+  assign head_groups = head[E_GROUPS_BIT];
   assign head_arg = head[E_ARG_LSB+:DESC_ARG_W];
   assign head_count = head[E_COUNT_LSB+:DESC_COUNT_W];
   assign head_addr = {head[E_ADDR_LSB+:ADDR_HI_W], {BEAT_BYTES_LOG2{1'b0}}};

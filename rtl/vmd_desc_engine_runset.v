@@ -17,6 +17,7 @@ module vmd_desc_engine_runset (
     run_ntypes,
     run_energy,
     run_virial,
+    run_groups,
     load_valid,
     load_tag,
     needed_slots,
@@ -40,6 +41,7 @@ module vmd_desc_engine_runset (
   input wire [NTYPES_W-1:0] run_ntypes;
   input wire run_energy;
   input wire run_virial;
+  input wire run_groups;
   input wire load_valid;
   input wire load_tag;
   output wire [SLOTS-1:0] needed_slots;
@@ -179,6 +181,7 @@ module vmd_desc_engine_runset (
   reg [RUN_SET_W-1:0] run_set_reg[0:1];
 
   wire [RUN_SET_W-1:0] run_set_value = {
+    run_groups,
     snap3_box_cy_reg,
     snap3_box_cx_reg,
     snap3_box_bx_reg,

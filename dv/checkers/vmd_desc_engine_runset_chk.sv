@@ -7,8 +7,8 @@ module vmd_desc_engine_runset_chk (
     input logic         rst_n,
     input logic         load_valid,
     input logic         load_tag,
-    input logic [294:0] run_set0,
-    input logic [294:0] run_set1,
+    input logic [295:0] run_set0,
+    input logic [295:0] run_set1,
     input logic [  5:0] top,
     input logic [ 31:0] floor
 );

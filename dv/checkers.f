@@ -24,6 +24,7 @@ checkers/vmd_pipe_force_chk.sv
 checkers/vmd_pipe_virial_chk.sv
 checkers/vmd_pipe_acc64_chk.sv
 checkers/vmd_pipe_isum_chk.sv
+checkers/vmd_pipe_groups_chk.sv
 checkers/vmd_scatter_chk.sv
 checkers/vmd_accum_bank_chk.sv
 checkers/vmd_reduce_chk.sv

@@ -236,9 +236,12 @@ localparam RUN_SET_W       = 296;
 // j contribution. The scheduler delays its issue metadata by GATHER_LAT.
 // GEOM_LAT runs from the geometry's inputs to its segment index, and the
 // force pipeline's stage plan adds the later sub-modules to reach PIPE_LAT.
+// GROUP_LAT runs from the pipeline input to a pair's energies being exact in
+// the group sums.
 localparam GATHER_LAT      = 2;
 localparam GEOM_LAT        = 16;
 localparam PIPE_LAT        = 44;
+localparam GROUP_LAT       = 35;
 
 // ----------------------------------------------------------------------------
 // Store stream and trailer

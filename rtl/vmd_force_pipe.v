@@ -26,7 +26,11 @@ module vmd_force_pipe (
     part_virial,
     part_clear,
     flag_clamp,
-    flag_sat
+    flag_sat,
+    group_sel,
+    group_rd_clear,
+    group_clear,
+    group_value
 );
 
   `include "vmd_defs.vh"
@@ -37,7 +41,7 @@ module vmd_force_pipe (
   // Issued entry and its atom record
   input wire issue_valid;
   input wire [META_W-1:0] issue_meta;
-  // Bits 111:102 of a record are ignored
+  // Bits 111:104 of a record are ignored
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [REC_W-1:0] atom_rec;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -67,6 +71,12 @@ module vmd_force_pipe (
   output wire flag_clamp;
   output wire flag_sat;
 
+  // Group sums
+  input wire [GROUP_SUM_W-1:0] group_sel;
+  input wire group_rd_clear;
+  input wire group_clear;
+  output wire [ENERGY_W-1:0] group_value;
+
   // ==========================================================================
   // Stage plan
   // ==========================================================================
@@ -74,7 +84,9 @@ module vmd_force_pipe (
   // Stage 1 registers the input together with its i register, selects the run
   // set and starts the difference. The stage constants follow from the
   // latencies of the sub-modules, and the checker compares the sum with
-  // PIPE_LAT of the shared include.
+  // PIPE_LAT of the shared include. The group sums branch off at the first
+  // energy stage of the lane sum and are exact at GROUP_OUT, which the checker
+  // compares with GROUP_LAT.
   localparam LANE_LAT = 11;
   localparam TYPE_LAT = 5;
   localparam CHARGE_LAT = 2;
@@ -98,21 +110,27 @@ module vmd_force_pipe (
   localparam VIRIAL_OUT = FORCE_OUT + VIRIAL_LAT;
   localparam LAT = VIRIAL_OUT + 1;
   localparam ISUM_IN = LAT - ISUM_LAT;
+  localparam GROUP_IN = KMUL_OUT + 1;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDPARAM */
+  localparam GROUP_OUT = GROUP_IN + 2;
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam D_W = DIST_LIMIT_LOG2;
   localparam M_W = FORCE_W - 1;
   localparam V_W = ENERGY_W - 1;
   localparam LANE_CTL_W = 7;
-  localparam IREG_W = 3 * POS_W + TYPE_W + CHARGE_W + ATOM_W;
+  localparam IREG_W = 3 * POS_W + TYPE_W + CHARGE_W + ATOM_W + ATOM_GROUP_W;
 
   // ==========================================================================
   // Stage 1: input, i registers and run set
   // ==========================================================================
-  reg                in_valid_reg;
-  reg [  META_W-1:0] in_meta_reg;
-  reg [ 3*POS_W-1:0] in_pos_reg;
-  reg [  TYPE_W-1:0] in_type_reg;
-  reg [CHARGE_W-1:0] in_charge_reg;
+  reg                    in_valid_reg;
+  reg [      META_W-1:0] in_meta_reg;
+  reg [     3*POS_W-1:0] in_pos_reg;
+  reg [      TYPE_W-1:0] in_type_reg;
+  reg [    CHARGE_W-1:0] in_charge_reg;
+  reg [ATOM_GROUP_W-1:0] in_group_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -127,6 +145,7 @@ module vmd_force_pipe (
     in_pos_reg    <= atom_rec[REC_X_LSB+:3*POS_W];
     in_type_reg   <= atom_rec[REC_TYPE_LSB+:TYPE_W];
     in_charge_reg <= atom_rec[REC_CHARGE_LSB+:CHARGE_W];
+    in_group_reg  <= atom_rec[REC_GROUP_LSB+:ATOM_GROUP_W];
   end
 
   wire entry_bubble = in_valid_reg && in_meta_reg[META_BUBBLE_BIT];
@@ -140,6 +159,7 @@ module vmd_force_pipe (
   wire [3*POS_W-1:0] rec_pos = in_pos_reg;
   wire [TYPE_W-1:0] rec_type = in_type_reg;
   wire [CHARGE_W-1:0] rec_charge = in_charge_reg;
+  wire [ATOM_GROUP_W-1:0] rec_group = in_group_reg;
 
   // i registers, one per list tag, with their load strobes decoded at the
   // input
@@ -163,10 +183,10 @@ module vmd_force_pipe (
       ireg1_reg <= {IREG_W{1'b0}};
     end else begin
       if (ireg_load_reg[0]) begin
-        ireg0_reg <= {entry_atom, rec_charge, rec_type, rec_pos};
+        ireg0_reg <= {rec_group, entry_atom, rec_charge, rec_type, rec_pos};
       end
       if (ireg_load_reg[1]) begin
-        ireg1_reg <= {entry_atom, rec_charge, rec_type, rec_pos};
+        ireg1_reg <= {rec_group, entry_atom, rec_charge, rec_type, rec_pos};
       end
     end
   end
@@ -177,34 +197,58 @@ module vmd_force_pipe (
   reg [IREG_W-1:0] ireg_sel_reg;
   always @(posedge clk) begin
     if (ireg_load_reg[issue_tag]) begin
-      ireg_sel_reg <= {entry_atom, rec_charge, rec_type, rec_pos};
+      ireg_sel_reg <= {rec_group, entry_atom, rec_charge, rec_type, rec_pos};
     end else begin
       ireg_sel_reg <= issue_tag ? ireg1_reg : ireg0_reg;
     end
   end
 
-  wire [    IREG_W-1:0] ireg = ireg_sel_reg;
-  wire [   3*POS_W-1:0] i_pos = ireg[0+:3*POS_W];
-  wire [    TYPE_W-1:0] i_type = ireg[3*POS_W+:TYPE_W];
-  wire [  CHARGE_W-1:0] i_charge = ireg[3*POS_W+TYPE_W+:CHARGE_W];
-  wire [    ATOM_W-1:0] i_atom = ireg[3*POS_W+TYPE_W+CHARGE_W+:ATOM_W];
+  wire [      IREG_W-1:0] ireg = ireg_sel_reg;
+  wire [     3*POS_W-1:0] i_pos = ireg[0+:3*POS_W];
+  wire [      TYPE_W-1:0] i_type = ireg[3*POS_W+:TYPE_W];
+  wire [    CHARGE_W-1:0] i_charge = ireg[3*POS_W+TYPE_W+:CHARGE_W];
+  wire [      ATOM_W-1:0] i_atom = ireg[3*POS_W+TYPE_W+CHARGE_W+:ATOM_W];
+  wire [ATOM_GROUP_W-1:0] i_group = ireg[3*POS_W+TYPE_W+CHARGE_W+ATOM_W+:ATOM_GROUP_W];
 
   // Run set of the pair. Class 3 never reaches a pair and turns every lane off.
-  wire [ RUN_SET_W-1:0] run_set = run_tag ? run_set1 : run_set0;
-  wire [    CMAP_W+7:0] cmap_wide = {8'd0, run_set[RUN_CMAP_LSB+:CMAP_W]};
-  wire [LANE_CTL_W-1:0] lane_ctl = cmap_wide[pair_class*8+:LANE_CTL_W];
+  wire [   RUN_SET_W-1:0] run_set = run_tag ? run_set1 : run_set0;
+  wire [      CMAP_W+7:0] cmap_wide = {8'd0, run_set[RUN_CMAP_LSB+:CMAP_W]};
+  wire [  LANE_CTL_W-1:0] lane_ctl = cmap_wide[pair_class*8+:LANE_CTL_W];
+
+  // Group pair of (min, max) of the two groups
+  wire [ATOM_GROUP_W-1:0] group_low = (i_group < rec_group) ? i_group : rec_group;
+  wire [ATOM_GROUP_W-1:0] group_high = (i_group < rec_group) ? rec_group : i_group;
+  reg  [GROUP_PAIR_W-1:0] group_pair;
+  always @(*) begin
+    case ({
+      group_low, group_high
+    })
+      4'b00_00: group_pair = 4'd0;
+      4'b00_01: group_pair = 4'd1;
+      4'b00_10: group_pair = 4'd2;
+      4'b00_11: group_pair = 4'd3;
+      4'b01_01: group_pair = 4'd4;
+      4'b01_10: group_pair = 4'd5;
+      4'b01_11: group_pair = 4'd6;
+      4'b10_10: group_pair = 4'd7;
+      4'b10_11: group_pair = 4'd8;
+      default:  group_pair = 4'd9;
+    endcase
+  end
+
+  wire       group_en = entry_pair && run_set[RUN_GROUPS_BIT];
 
   // ==========================================================================
   // Pair control down the pipeline
   // ==========================================================================
   // Control bits: pair, list end and list tag. They are reset, so a reset in
   // mid-traffic drops every entry in flight.
-  wire [           2:0] ctl_geom;
-  wire [           2:0] ctl_type;
-  wire [           2:0] ctl_energy;
-  wire [           2:0] ctl_isum;
-  wire                  ctl_virial;
-  wire                  ctl_out;
+  wire [2:0] ctl_geom;
+  wire [2:0] ctl_type;
+  wire [2:0] ctl_energy;
+  wire [2:0] ctl_isum;
+  wire       ctl_virial;
+  wire       ctl_out;
 
   vmd_pipe_delay #(
       .WIDTH (3),
@@ -332,6 +376,32 @@ module vmd_force_pipe (
       .rst_n   (rst_n),
       .in_data (run_set[RUN_VIRIAL_BIT]),
       .out_data(virial_en_at)
+  );
+
+  // The group enable carries the pair bit, so it takes the reset of the
+  // control bits.
+  wire [GROUP_PAIR_W-1:0] group_pair_at;
+  wire                    group_en_at;
+
+  vmd_pipe_delay #(
+      .WIDTH (GROUP_PAIR_W),
+      .STAGES(GROUP_IN - 2)
+  ) u_group_pair_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (group_pair),
+      .out_data(group_pair_at)
+  );
+
+  vmd_pipe_delay #(
+      .WIDTH (1),
+      .STAGES(GROUP_IN - 2),
+      .RESET (1)
+  ) u_group_en_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (group_en),
+      .out_data(group_en_at)
   );
 
   vmd_pipe_delay #(
@@ -517,20 +587,59 @@ module vmd_force_pipe (
     end
   endgenerate
 
-  wire [SCALAR_W-1:0] scalar;
-  wire [SCALAR_W-2:0] scalar_ones;
-  wire                scalar_saturated;
-  wire [ENERGY_W-1:0] energy;
+  wire [  SCALAR_W-1:0] scalar;
+  wire [  SCALAR_W-2:0] scalar_ones;
+  wire                  scalar_saturated;
+  wire [  ENERGY_W-1:0] energy;
+  wire [ENERGY_W/2-1:0] lj_energy_low;
+  wire [ENERGY_W/2-1:0] lj_energy_high;
+  wire [ENERGY_W/2-1:0] coulomb_energy_low;
+  wire [ENERGY_W/2-1:0] coulomb_energy_high;
 
   vmd_pipe_lanesum u_lanesum (
-      .clk             (clk),
-      .lane_force      (lane_force),
-      .lane_saturated  (lane_saturated),
-      .lane_energy     (lane_energy),
-      .scalar          (scalar),
-      .scalar_ones     (scalar_ones),
-      .scalar_saturated(scalar_saturated),
-      .energy          (energy)
+      .clk                (clk),
+      .lane_force         (lane_force),
+      .lane_saturated     (lane_saturated),
+      .lane_energy        (lane_energy),
+      .scalar             (scalar),
+      .scalar_ones        (scalar_ones),
+      .scalar_saturated   (scalar_saturated),
+      .energy             (energy),
+      .lj_energy_low      (lj_energy_low),
+      .lj_energy_high     (lj_energy_high),
+      .coulomb_energy_low (coulomb_energy_low),
+      .coulomb_energy_high(coulomb_energy_high)
+  );
+
+  // ==========================================================================
+  // Group sums
+  // ==========================================================================
+  // The pair's one-hot group pair is registered beside the low halves, so
+  // the slice loops select and decode from a register.
+  reg [GROUP_PAIRS-1:0] group_add_reg;
+  integer g;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      group_add_reg <= {GROUP_PAIRS{1'b0}};
+    end else begin
+      for (g = 0; g < GROUP_PAIRS; g = g + 1) begin
+        group_add_reg[g] <= group_en_at && group_pair_at == g[GROUP_PAIR_W-1:0];
+      end
+    end
+  end
+
+  vmd_pipe_groups u_groups (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .add_pair      (group_add_reg),
+      .lj_low        (lj_energy_low),
+      .coulomb_low   (coulomb_energy_low),
+      .lj_high       (lj_energy_high),
+      .coulomb_high  (coulomb_energy_high),
+      .group_sel     (group_sel),
+      .group_rd_clear(group_rd_clear),
+      .group_clear   (group_clear),
+      .group_value   (group_value)
   );
 
   // ==========================================================================

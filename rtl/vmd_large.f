@@ -30,6 +30,7 @@ vmd_pipe_lanesum.v
 vmd_pipe_force.v
 vmd_pipe_virial.v
 vmd_pipe_acc64.v
+vmd_pipe_groups.v
 vmd_pipe_isum.v
 vmd_desc_engine_fetch.v
 vmd_desc_engine_runset.v

@@ -7,7 +7,10 @@
 // after them. The sums run in 32-bit slices, each one a cycle behind
 // the slice below it. scalar_saturated comes with scalar and is set when a
 // lane limit or the limit of the sum acted. scalar_ones holds the lower bits of
-// scalar, inverted when scalar is negative.
+// scalar, inverted when scalar is negative. The group sums take the
+// dispersion-plus-repulsion sum modulo 2^64 and the electrostatic lane energy
+// as the slices hold them: the low halves one cycle after the inputs and the
+// high halves two cycles after them.
 module vmd_pipe_lanesum (
     clk,
     lane_force,
@@ -16,7 +19,11 @@ module vmd_pipe_lanesum (
     scalar,
     scalar_ones,
     scalar_saturated,
-    energy
+    energy,
+    lj_energy_low,
+    lj_energy_high,
+    coulomb_energy_low,
+    coulomb_energy_high
 );
 
   `include "vmd_defs.vh"
@@ -29,6 +36,10 @@ module vmd_pipe_lanesum (
   output wire [SCALAR_W-2:0] scalar_ones;
   output wire scalar_saturated;
   output wire [ENERGY_W-1:0] energy;
+  output wire [ENERGY_W/2-1:0] lj_energy_low;
+  output wire [ENERGY_W/2-1:0] lj_energy_high;
+  output wire [ENERGY_W/2-1:0] coulomb_energy_low;
+  output wire [ENERGY_W/2-1:0] coulomb_energy_high;
 
   localparam S = 32;
   localparam SF_TOP_W = SCALAR_W - S;
@@ -146,9 +157,15 @@ module vmd_pipe_lanesum (
     end
   end
 
-  assign scalar           = scalar_reg;
-  assign scalar_ones      = scalar_ones_reg;
-  assign scalar_saturated = scalar_sat_reg;
-  assign energy           = energy_reg;
+  assign scalar              = scalar_reg;
+  assign scalar_ones         = scalar_ones_reg;
+  assign scalar_saturated    = scalar_sat_reg;
+  assign energy              = energy_reg;
+
+  // Group sum terms
+  assign lj_energy_low       = energy_a_low_reg[S-1:0];
+  assign lj_energy_high      = energy_a_high_reg[S-1:0];
+  assign coulomb_energy_low  = energy2_a_reg[S-1:0];
+  assign coulomb_energy_high = energy2_high_reg;
 
 endmodule

@@ -136,7 +136,11 @@ bind vmd_atom_store vmd_atom_store_chk #(
 
 // Force pipeline
 bind vmd_force_pipe vmd_force_pipe_chk #(
-    .LAT(LAT)
+    .LAT       (LAT),
+    .GEOM_OUT  (GEOM_OUT),
+    .KMUL_OUT  (KMUL_OUT),
+    .ENERGY_OUT(ENERGY_OUT),
+    .GROUP_OUT (GROUP_OUT)
 ) u_vmd_force_pipe_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -156,7 +160,24 @@ bind vmd_force_pipe vmd_force_pipe_chk #(
     .flag_sat       (flag_sat),
     .itot_push      (itot_push),
     .itot_fifo_ready(itot_fifo_ready),
-    .itot_count     (itot_count)
+    .itot_count     (itot_count),
+    .atom_rec       (atom_rec),
+    .run_set0       (run_set0),
+    .run_set1       (run_set1),
+    .group_sel      (group_sel),
+    .group_rd_clear (group_rd_clear),
+    .group_clear    (group_clear),
+    .group_value    (group_value),
+    .lookup         (lookup),
+    .lane_ctl_geom  (lane_ctl_geom),
+    .lane_energy    (lane_energy),
+    .energy_pair    (ctl_energy[0]),
+    .energy         (energy),
+    .group_add      (group_add_reg),
+    .lj_energy_low  (lj_energy_low),
+    .lj_energy_high (lj_energy_high),
+    .coulomb_energy_low (coulomb_energy_low),
+    .coulomb_energy_high(coulomb_energy_high)
 );
 
 // The datapath stages have no reset, so their checkers count from the
@@ -222,6 +243,24 @@ bind vmd_pipe_acc64 vmd_pipe_acc64_chk u_vmd_pipe_acc64_chk (
     .carry    (carry_reg)
 );
 bind vmd_pipe_isum vmd_pipe_isum_chk u_vmd_pipe_isum_chk (.*);
+bind vmd_pipe_groups vmd_pipe_groups_chk #(
+    .SLICE_W(SLICE_W)
+) u_vmd_pipe_groups_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .add_pair      (add_pair),
+    .lj_low        (lj_low),
+    .coulomb_low   (coulomb_low),
+    .lj_high       (lj_high),
+    .coulomb_high  (coulomb_high),
+    .group_sel     (group_sel),
+    .group_rd_clear(group_rd_clear),
+    .group_clear   (group_clear),
+    .group_value   (group_value),
+    .high_pair     (high_pair_reg),
+    .carry         ({g_energy[1].carry_reg, g_energy[0].carry_reg}),
+    .sums          (sums)
+);
 
 // Scatter and accumulation
 bind vmd_scatter vmd_scatter_chk #(

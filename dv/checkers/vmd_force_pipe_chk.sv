@@ -1,9 +1,13 @@
 // ============================================================================
-// vmd_force_pipe_chk.sv : latency, i-total and load rules of a pipeline
+// vmd_force_pipe_chk.sv : latency, i-total, group and load rules
 // ============================================================================
 
 module vmd_force_pipe_chk #(
-    parameter LAT = 44
+    parameter LAT        = 44,
+    parameter GEOM_OUT   = 17,
+    parameter KMUL_OUT   = 32,
+    parameter ENERGY_OUT = 36,
+    parameter GROUP_OUT  = 35
 ) (
     clk,
     rst_n,
@@ -23,7 +27,24 @@ module vmd_force_pipe_chk #(
     flag_sat,
     itot_push,
     itot_fifo_ready,
-    itot_count
+    itot_count,
+    atom_rec,
+    run_set0,
+    run_set1,
+    group_sel,
+    group_rd_clear,
+    group_clear,
+    group_value,
+    lookup,
+    lane_ctl_geom,
+    lane_energy,
+    energy_pair,
+    energy,
+    group_add,
+    lj_energy_low,
+    lj_energy_high,
+    coulomb_energy_low,
+    coulomb_energy_high
 );
 
   `include "vmd_defs.vh"
@@ -47,13 +68,42 @@ module vmd_force_pipe_chk #(
   input logic itot_push;
   input logic itot_fifo_ready;
   input logic [2:0] itot_count;
+  input logic [REC_W-1:0] atom_rec;
+  input logic [RUN_SET_W-1:0] run_set0;
+  input logic [RUN_SET_W-1:0] run_set1;
+  input logic [GROUP_SUM_W-1:0] group_sel;
+  input logic group_rd_clear;
+  input logic group_clear;
+  input logic [ENERGY_W-1:0] group_value;
+  input logic lookup;
+  input logic [6:0] lane_ctl_geom;
+  input logic [3*ENERGY_W-1:0] lane_energy;
+  input logic energy_pair;
+  input logic [ENERGY_W-1:0] energy;
+  input logic [GROUP_PAIRS-1:0] group_add;
+  input logic [ENERGY_W/2-1:0] lj_energy_low;
+  input logic [ENERGY_W/2-1:0] lj_energy_high;
+  input logic [ENERGY_W/2-1:0] coulomb_energy_low;
+  input logic [ENERGY_W/2-1:0] coulomb_energy_high;
 
   localparam int HISTORY = PIPE_LAT + 8;
+
+  // The group sums take a pair's low halves two cycles before they are exact
+  localparam int GROUP_ADD = GROUP_LAT - 2;
+  localparam int LANE_DELAY = KMUL_OUT - GEOM_OUT;
+  localparam int SPLIT_DELAY = ENERGY_OUT - GROUP_ADD - 1;
 
   initial begin
     a_latency :
     assert (LAT == PIPE_LAT)
     else $error("vmd_force_pipe: latency %0d differs from PIPE_LAT %0d", LAT, PIPE_LAT);
+    a_group_latency :
+    assert (GROUP_OUT == GROUP_LAT)
+    else
+      $error("vmd_force_pipe: group latency %0d differs from GROUP_LAT %0d", GROUP_OUT, GROUP_LAT);
+    a_group_after_energy :
+    assert (GROUP_ADD > KMUL_OUT && SPLIT_DELAY >= 1)
+    else $error("vmd_force_pipe: group sums take stage %0d", GROUP_ADD);
   end
 
   // Input kinds
@@ -76,6 +126,66 @@ module vmd_force_pipe_chk #(
       else if (since_issue < HISTORY) since_issue <= since_issue + 1;
     end
   end
+
+  // ==========================================================================
+  // Group sums
+  // ==========================================================================
+  // Group pair p of groups a and b, numbered by (min, max)
+  function automatic int group_pair(input int a, input int b);
+    int low;
+    int high;
+    low  = a < b ? a : b;
+    high = a < b ? b : a;
+    return low * (7 - low) / 2 + high;
+  endfunction
+
+  // i groups of the two list tags, and the one-hot add each pair should make.
+  // A pair reads its run set in the cycle after its input.
+  logic [ATOM_GROUP_W-1:0] i_group_reg  [2];
+  logic                    pending_pair;
+  logic                    pending_rtag;
+  logic [ GROUP_PAIRS-1:0] pending_hot;
+  logic [ GROUP_PAIRS-1:0] expect_add;
+  logic [   RUN_SET_W-1:0] pending_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      i_group_reg[0] <= '0;
+      i_group_reg[1] <= '0;
+      pending_pair   <= 1'b0;
+    end else begin
+      if (issue_valid && issue_meta[ENT_IS_I_BIT]) begin
+        i_group_reg[issue_meta[ENT_LTAG_BIT]] <= atom_rec[REC_GROUP_LSB+:ATOM_GROUP_W];
+      end
+      pending_pair <= entry_pair;
+    end
+    pending_rtag <= issue_meta[ENT_RTAG_BIT];
+    pending_hot <= GROUP_PAIRS'(1) << group_pair(
+        int'(i_group_reg[issue_meta[ENT_LTAG_BIT]]), int'(atom_rec[REC_GROUP_LSB+:ATOM_GROUP_W])
+    );
+  end
+
+  assign pending_set = pending_rtag ? run_set1 : run_set0;
+  assign expect_add  = pending_pair && pending_set[RUN_GROUPS_BIT] ? pending_hot : '0;
+
+  // The energies that the group sums take for a pair, as one 64-bit sum at
+  // the cycle of its high halves
+  logic [ENERGY_W/2-1:0] lj_low_q;
+  logic [ENERGY_W/2-1:0] coulomb_low_q;
+  logic [  ENERGY_W-1:0] split_sum;
+
+  always_ff @(posedge clk) begin
+    lj_low_q      <= lj_energy_low;
+    coulomb_low_q <= coulomb_energy_low;
+  end
+
+  assign split_sum = {lj_energy_high, lj_low_q} + {coulomb_energy_high, coulomb_low_q};
+
+  // Lanes evaluated for the pair in the geometry's last stage
+  logic [2:0] lane_used;
+  assign lane_used = {3{lookup}} & {
+    lane_ctl_geom[CMAP_ELEC_ON], lane_ctl_geom[CMAP_REP_ON], lane_ctl_geom[CMAP_DISP_ON]
+  };
 
   default clocking cb @(posedge clk);
   endclocking
@@ -153,7 +263,44 @@ module vmd_force_pipe_chk #(
   a_sums_clear :
   assert property (part_clear && since_issue >= LAT + 4 |=> part_energy == '0 && part_virial == '0);
 
+  // Every pair with groups adds once into the one-hot group pair of its two
+  // groups, and nothing else adds
+  a_group_add :
+  assert property (since_reset >= GROUP_ADD |-> group_add == $past(expect_add, GROUP_ADD - 1));
+  a_group_add_after_reset :
+  assert property (since_reset < GROUP_ADD |-> group_add == '0);
+  a_group_one_pair :
+  assert property ($onehot0(group_add));
+
+  // The two addends of every pair add up to the energy that the potential
+  // energy sum receives, whatever the energy flag
+  a_group_split :
+  assert property (since_reset >= ENERGY_OUT && energy_pair |-> $past(
+      split_sum, SPLIT_DELAY
+  ) == energy);
+
+  // A lane that is off, and every lane of a pair outside the cutoff or of an
+  // entry that is no pair, gives zero energy
+  for (genvar lane = 0; lane < 3; lane++) begin : g_lane_zero
+    a_lane_zero :
+    assert property (since_reset >= KMUL_OUT && !$past(
+        lane_used[lane], LANE_DELAY
+    ) |-> lane_energy[lane*ENERGY_W+:ENERGY_W] == '0);
+  end
+
+  // Group read port
+  a_group_value_known :
+  assert property (!$isunknown(group_value));
+  a_group_controls_known :
+  assert property (!$isunknown({group_sel, group_rd_clear, group_clear}));
+
   // Coverage
+  c_group_add :
+  cover property (|group_add);
+  c_group_same_pair :
+  cover property (|group_add && group_add == $past(group_add));
+  c_group_outside :
+  cover property (|group_add && !$past(lookup, GROUP_ADD - GEOM_OUT));
   c_itot_full :
   cover property (int'(itot_count) == ITOT_DEPTH);
   c_itot_push_stalled :

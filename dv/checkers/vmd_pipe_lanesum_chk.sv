@@ -11,7 +11,11 @@ module vmd_pipe_lanesum_chk (
     scalar,
     scalar_ones,
     scalar_saturated,
-    energy
+    energy,
+    lj_energy_low,
+    lj_energy_high,
+    coulomb_energy_low,
+    coulomb_energy_high
 );
 
   `include "vmd_defs.vh"
@@ -28,6 +32,10 @@ module vmd_pipe_lanesum_chk (
   input logic [SCALAR_W-2:0] scalar_ones;
   input logic scalar_saturated;
   input logic [ENERGY_W-1:0] energy;
+  input logic [ENERGY_W/2-1:0] lj_energy_low;
+  input logic [ENERGY_W/2-1:0] lj_energy_high;
+  input logic [ENERGY_W/2-1:0] coulomb_energy_low;
+  input logic [ENERGY_W/2-1:0] coulomb_energy_high;
 
   // Sums in 72 bits, then limited
   function automatic logic [71:0] wide(input logic [ENERGY_W-1:0] value, input int bits);
@@ -62,6 +70,14 @@ module vmd_pipe_lanesum_chk (
     end
   end
 
+  // Group sum terms: dispersion plus repulsion modulo 2^64, and the
+  // electrostatic lane, low halves after one cycle and high halves after two
+  logic [ENERGY_W-1:0] lj_sum;
+  logic [ENERGY_W-1:0] lj_q         [2];
+  logic [ENERGY_W-1:0] coulomb_q    [2];
+  logic                group_known_q[2];
+  assign lj_sum = lane_energy[0+:ENERGY_W] + lane_energy[ENERGY_W+:ENERGY_W];
+
   logic [SCALAR_W-1:0] scalar_q      [SCALAR_LAT];
   logic                scalar_sat_q  [SCALAR_LAT];
   logic [ENERGY_W-1:0] energy_q      [ENERGY_LAT];
@@ -73,6 +89,12 @@ module vmd_pipe_lanesum_chk (
     force_known_q[0]  <= !$isunknown({lane_force, lane_saturated});
     energy_q[0]       <= energy_limited[ENERGY_W-1:0];
     energy_known_q[0] <= !$isunknown(lane_energy);
+    lj_q[0]           <= lj_sum;
+    lj_q[1]           <= lj_q[0];
+    coulomb_q[0]      <= lane_energy[2*ENERGY_W+:ENERGY_W];
+    coulomb_q[1]      <= coulomb_q[0];
+    group_known_q[0]  <= !$isunknown(lane_energy);
+    group_known_q[1]  <= group_known_q[0];
     for (int k = 1; k < SCALAR_LAT; k++) begin
       scalar_q[k]      <= scalar_q[k-1];
       scalar_sat_q[k]  <= scalar_sat_q[k-1];
@@ -94,9 +116,7 @@ module vmd_pipe_lanesum_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_scalar :
+  default disable iff (!rst_n); a_scalar :
   assert property (age >= SCALAR_LAT && force_known_q[SCALAR_LAT-1] === 1'b1 |->
                    scalar == scalar_q[SCALAR_LAT-1]);
   a_scalar_saturated :
@@ -108,6 +128,19 @@ module vmd_pipe_lanesum_chk (
   a_energy :
   assert property (age >= ENERGY_LAT && energy_known_q[ENERGY_LAT-1] === 1'b1 |->
                    energy == energy_q[ENERGY_LAT-1]);
+
+  a_lj_low :
+  assert property (age >= 1 && group_known_q[0] === 1'b1 |->
+                   lj_energy_low == lj_q[0][ENERGY_W/2-1:0]);
+  a_lj_high :
+  assert property (age >= 2 && group_known_q[1] === 1'b1 |->
+                   lj_energy_high == lj_q[1][ENERGY_W-1:ENERGY_W/2]);
+  a_coulomb_low :
+  assert property (age >= 1 && group_known_q[0] === 1'b1 |->
+                   coulomb_energy_low == coulomb_q[0][ENERGY_W/2-1:0]);
+  a_coulomb_high :
+  assert property (age >= 2 && group_known_q[1] === 1'b1 |->
+                   coulomb_energy_high == coulomb_q[1][ENERGY_W-1:ENERGY_W/2]);
 
   // Coverage
   c_lane_limit_only :

@@ -17,6 +17,7 @@ from vmd_model import numeric
 # Formats
 # -----------------------------------------------------------------------------
 PIPE_LAT = read_defs()["PIPE_LAT"]
+GROUP_LAT = read_defs()["GROUP_LAT"]
 ITOT_DEPTH = 4
 
 ATOM_W = 14
@@ -43,7 +44,8 @@ RUN_BOX_BX_LSB = 199
 RUN_BOX_CX_LSB = 231
 RUN_BOX_CY_LSB = 263
 RUN_TILT_LSB = (RUN_BOX_BX_LSB, RUN_BOX_CX_LSB, RUN_BOX_CY_LSB)
-RUN_SET_W = 295
+RUN_GROUPS_BIT = 295
+RUN_SET_W = 296
 
 CMAP_RESET = 0x5F3015
 VIRIAL_AXES = ((0, 0), (1, 1), (2, 2), (0, 1), (0, 2), (1, 2))
@@ -52,6 +54,11 @@ LANE_SLOTS = ((0, 4), (1, 5), (2, 3, 6, 7))
 M32 = (1 << 32) - 1
 M48 = (1 << 48) - 1
 M64 = (1 << 64) - 1
+
+REC_GROUP_LSB = 102
+GROUP_PAIR_ORDER = ((0, 0), (0, 1), (0, 2), (0, 3), (1, 1), (1, 2), (1, 3), (2, 2), (2, 3),
+                    (3, 3))
+GROUP_SUMS = 20
 
 
 def signed(value, bits):
@@ -74,8 +81,10 @@ class Run:
     """Run registers as firmware writes them, plus the derived T and F. The
     tilt holds BOX_BX, BOX_CX and BOX_CY as signed values."""
 
-    def __init__(self, box, cutoff2, floor2, cmap, energy, virial, ntypes, tilt=(0, 0, 0)):
+    def __init__(self, box, cutoff2, floor2, cmap, energy, virial, ntypes, tilt=(0, 0, 0),
+                 groups=0):
         self.box = tuple(box)
+        self.groups = groups
         self.tilt = tuple(tilt)
         self.cutoff2 = cutoff2
         self.floor2 = floor2
@@ -95,6 +104,7 @@ class Run:
         value |= self.cmap << RUN_CMAP_LSB
         value |= self.energy << RUN_ENERGY_BIT
         value |= self.virial << RUN_VIRIAL_BIT
+        value |= self.groups << RUN_GROUPS_BIT
         value |= self.top << RUN_TOP_LSB
         value |= self.ntypes << RUN_NTYPES_LSB
         for axis in range(3):
@@ -107,10 +117,11 @@ class Atom:
         self.pos = (x & M32, y & M32, z & M32)
         self.kind = kind
         self.charge = charge
+        self.group = 0
 
     def record(self):
         return (self.pos[0] | self.pos[1] << 32 | self.pos[2] << 64 | self.kind << 96
-                | (self.charge & 0xFFFF) << 112)
+                | self.group << REC_GROUP_LSB | (self.charge & 0xFFFF) << 112)
 
 
 class Result:
@@ -468,6 +479,8 @@ class Bench:
         self.open_lists = 0
         self.energy = 0
         self.virial = [0] * 6
+        self.group_sums = [0] * GROUP_SUMS
+        self.group_pairs_added = Counter()
         self.ready_rate = 1.0
         self.set_noise = False
         self.last_entry = None
@@ -476,7 +489,8 @@ class Bench:
         self.checked_itots = 0
         self.counts = {"clamp": 0, "inside": 0, "wrap": 0, "force": 0, "energy": 0,
                        "scalar_limit": 0, "energy_limit": 0, "saturated": 0,
-                       "lane_limit_only": 0, "sum_limit_only": 0, "both_limits": 0}
+                       "lane_limit_only": 0, "sum_limit_only": 0, "both_limits": 0,
+                       "group_carry": 0}
 
     # ---------------------------------------------------------------- setup
     async def start(self):
@@ -508,6 +522,9 @@ class Bench:
         dut.type_wr_index.value = 0
         dut.type_wr_data.value = 0
         dut.part_clear.value = 0
+        dut.group_sel.value = 0
+        dut.group_rd_clear.value = 0
+        dut.group_clear.value = 0
 
     async def idle(self, cycles):
         for _ in range(cycles):
@@ -578,9 +595,34 @@ class Bench:
             if run.virial:
                 for k in range(6):
                     self.virial[k] = (self.virial[k] + res.virial[k]) & M64
+            if run.groups:
+                self.model_groups(atom_i, atom_j, entry.pair_class, run, res)
         if entry.end:
             self.expect_itot.append((self.cycle + PIPE_LAT, listsum.con()))
             del self.open_sums[entry.ltag]
+
+    def model_groups(self, atom_i, atom_j, pair_class, run, res):
+        """Adds a pair's Lennard-Jones and Coulomb energies, taken from the
+        project model's lane energies, to the sums of its group pair."""
+        shared = self.shared
+        if shared is None or not shared.available:
+            self.error("group sums need the project model's lane energies")
+            return
+        lanes = model_lane_energies(shared.numeric, shared.tables, shared.types, atom_i,
+                                    atom_j, pair_class, run)
+        lennard_jones = lanes[0] + lanes[1]
+        coulomb = lanes[2]
+        if (lennard_jones + coulomb) & M64 != res.energy & M64:
+            self.error(f"group energies {lennard_jones} and {coulomb} do not add up to the "
+                       f"pair energy {res.energy}")
+        pair = GROUP_PAIR_ORDER.index(tuple(sorted((atom_i.group, atom_j.group))))
+        for offset, value in enumerate((lennard_jones, coulomb)):
+            low = (self.group_sums[2 * pair + offset] & M32) + (value & M32)
+            self.counts["group_carry"] += low >> 32
+        self.group_sums[2 * pair] = (self.group_sums[2 * pair] + lennard_jones) & M64
+        self.group_sums[2 * pair + 1] = (self.group_sums[2 * pair + 1] + coulomb) & M64
+        if lennard_jones or coulomb:
+            self.group_pairs_added[pair] += 1
 
     # ---------------------------------------------------------------- cycle
     async def step(self, entry, drive=True):
@@ -674,6 +716,7 @@ class Bench:
         self.open_lists = 0
         self.energy = 0
         self.virial = [0] * 6
+        self.group_sums = [0] * GROUP_SUMS
         for _ in range(cycles):
             self.check_quiet()
             await self.step(None)
@@ -732,6 +775,36 @@ class Bench:
             if got != self.virial[k]:
                 self.error(f"part_virial[{k}] {signed(got, 64)}, "
                            f"expected {signed(self.virial[k], 64)}")
+
+    async def read_groups(self, clear=False, expect=None):
+        """Reads the twenty group sums in order, with or without clear, and
+        compares them with the expected sums, the model's by default. Each
+        value arrives in the cycle after its group_sel."""
+        dut = self.dut
+        expect = list(self.group_sums if expect is None else expect)
+        values = []
+        for index in range(GROUP_SUMS):
+            dut.group_sel.value = index
+            dut.group_rd_clear.value = int(clear)
+            await self.step(None)
+            values.append(int(dut.group_value.value))
+        dut.group_rd_clear.value = 0
+        dut.group_sel.value = self.rng.randrange(32)
+        for index, (got, want) in enumerate(zip(values, expect)):
+            if got != want:
+                kind = "Coulomb" if index & 1 else "Lennard-Jones"
+                self.error(f"group sum {index} ({kind}, group pair "
+                           f"{GROUP_PAIR_ORDER[index // 2]}) {signed(got, 64)}, "
+                           f"expected {signed(want, 64)}")
+        if clear:
+            self.group_sums = [0] * GROUP_SUMS
+        return values
+
+    async def clear_groups(self):
+        self.dut.group_clear.value = 1
+        await self.step(None)
+        self.dut.group_clear.value = 0
+        self.group_sums = [0] * GROUP_SUMS
 
     async def clear_sums(self):
         self.dut.part_clear.value = 1
@@ -815,6 +888,25 @@ class SharedModel:
                       f"{len(self.disagreements)} disagreements")
         for text in self.disagreements[:10]:
             dut._log.warning(f"shared model disagrees: {text}")
+
+
+def model_lane_energies(numeric, tables, types, atom_i, atom_j, pair_class, run):
+    """Dispersion, repulsion and electrostatic lane energies of a pair from the
+    project model's steps, zero outside the cutoff and for a lane turned off."""
+    _, _, r2 = numeric.geometry(atom_i.pos, atom_j.pos, run.box, run.tilt)
+    if r2 >= run.cutoff2:
+        return [0, 0, 0]
+    n, t, _ = numeric.segment(r2, run.cutoff2, run.floor2)
+    c6, c12 = numeric.pair_coefficients(types, run.ntypes, atom_i.kind, atom_j.kind)
+    coefs = (c6, c12, numeric.charge_product(signed(atom_i.charge, 16),
+                                             signed(atom_j.charge, 16)))
+    lanes = [0, 0, 0]
+    for lane, slot in enumerate(numeric.lane_slots(run.cmap, pair_class)):
+        if slot is None:
+            continue
+        cubic = tables[slot][n].energy
+        lanes[lane] = numeric.lane_energy(numeric.horner(cubic, t), coefs[lane], cubic.shift)
+    return lanes
 
 
 def shared_pair(numeric, tables, types, atom_i, atom_j, pair_class, run):
@@ -1898,3 +1990,189 @@ async def test_two_skewed_boxes(dut):
     bench.finish()
     assert differ > 200, f"only {differ} pairs depend on the run set"
     assert counts["force"] > counts["inside"] // 2 > 300, "too few pairs with a force"
+
+
+# -----------------------------------------------------------------------------
+# Group sums
+# -----------------------------------------------------------------------------
+def list_atoms(lists):
+    atoms = []
+    for plist in lists:
+        atoms.append(plist.i_atom)
+        atoms.extend(entry.atom for entry in plist.entries if entry.kind == "j")
+    return atoms
+
+
+def random_groups(bench, lists):
+    for index in list_atoms(lists):
+        bench.pool.atoms[index].group = bench.rng.randrange(4)
+
+
+def group_runs(bench, groups, energy=None):
+    for tag in (0, 1):
+        run = random_run(bench.rng)
+        run.groups = groups[tag]
+        if energy is not None:
+            run.energy = energy[tag]
+        bench.set_run(tag, run)
+
+
+@cocotb.test()
+async def test_group_sums(dut):
+    """Pairs with groups across all ten group pairs, with and without the
+    energy flag, read without and with clear and read again."""
+    bench = Bench(dut, 71)
+    await bench.start()
+    rng = bench.rng
+    await bench.load_tables(random_tables(rng, "narrow"), random_types(rng, "narrow"))
+    for phase in range(4):
+        group_runs(bench, (1, 1), energy=[(1, 1), (0, 1), (1, 0), (0, 0)][phase])
+        bench.ready_rate = [1.0, 0.4, 0.8, 0.2][phase]
+        bench.set_noise = phase > 0
+        lists = random_lists(bench, 40, [0, 1, 0, 1])
+        random_groups(bench, lists)
+        await bench.play(issue_order(lists, rng), idle_rate=[0.0, 0.2, 0.05, 0.3][phase])
+        await bench.drain()
+        bench.check_sums()
+        await bench.read_groups()
+        await bench.idle(rng.randrange(3))
+        if phase & 1:
+            await bench.read_groups(clear=True)
+            await bench.read_groups()
+    added = bench.group_pairs_added
+    bench.finish()
+    assert len(added) == 10, f"group pairs with energy: {sorted(added)}"
+
+
+@cocotb.test()
+async def test_group_sums_off(dut):
+    """Runs without groups leave the sums at zero, whatever the group bits."""
+    bench = Bench(dut, 73)
+    await bench.start()
+    rng = bench.rng
+    await bench.load_tables(random_tables(rng, "narrow"), random_types(rng, "narrow"))
+    for phase in range(2):
+        group_runs(bench, (0, 0), energy=(1, 1))
+        lists = random_lists(bench, 40, [0, 1])
+        random_groups(bench, lists)
+        await bench.play(issue_order(lists, rng), idle_rate=0.1 * phase)
+        await bench.drain()
+        bench.check_sums()
+        await bench.read_groups()
+    counts = bench.counts
+    bench.finish()
+    assert counts["energy"] > 50, "too few pairs with energy"
+    assert not bench.group_pairs_added
+
+
+@cocotb.test()
+async def test_group_sums_mixed_runs(dut):
+    """Overlapped runs with groups set on one run set only, both ways."""
+    bench = Bench(dut, 79)
+    await bench.start()
+    rng = bench.rng
+    await bench.load_tables(random_tables(rng, "narrow"), random_types(rng, "narrow"))
+    for groups in ((1, 0), (0, 1), (1, 0)):
+        group_runs(bench, groups)
+        bench.ready_rate = 0.7
+        lists = random_lists(bench, 48, [0, 1] * 6)
+        random_groups(bench, lists)
+        before = sum(bench.group_pairs_added.values())
+        await bench.play(issue_order(lists, rng), idle_rate=0.1)
+        await bench.drain()
+        bench.check_sums()
+        await bench.read_groups(clear=True)
+        assert sum(bench.group_pairs_added.values()) > before, "no pair added to the sums"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_group_sums_same_pair(dut):
+    """Back-to-back pairs of one group pair with large energies, so that the
+    low slices carry, for each group pair in turn and then all in one list."""
+    bench = Bench(dut, 83)
+    await bench.start()
+    rng = bench.rng
+    await bench.load_tables(random_tables(rng, "wide"), random_types(rng, "wide"))
+    group_runs(bench, (1, 1), energy=(1, 1))
+    lists = random_lists(bench, 30, [0, 1], max_pairs=16, bubble_rate=0.0, reach=1.0)
+    for plist in lists:
+        pair = GROUP_PAIR_ORDER[plist.list_id % 10]
+        bench.pool.atoms[plist.i_atom].group = pair[0]
+        for entry in plist.entries[1:]:
+            if entry.atom != plist.i_atom:
+                bench.pool.atoms[entry.atom].group = pair[1]
+    for interleave in (False, True):
+        await bench.play(issue_order(lists, rng, interleave), idle_rate=0.0)
+        await bench.drain()
+        bench.check_sums()
+        await bench.read_groups()
+    added = bench.group_pairs_added
+    counts = bench.counts
+    bench.finish()
+    assert len(added) == 10 and min(added.values()) >= 8, f"pairs per group pair {added}"
+    assert counts["group_carry"] > 20, "too few carries between the slices"
+
+
+@cocotb.test()
+async def test_group_clear_and_reset(dut):
+    """Clear-all between runs, a reset in mid-traffic with groups, and a read
+    with clear before any pair."""
+    bench = Bench(dut, 89)
+    await bench.start()
+    rng = bench.rng
+    await bench.read_groups(clear=True)
+    await bench.load_tables(random_tables(rng, "narrow"), random_types(rng, "narrow"))
+    group_runs(bench, (1, 1))
+    for round_index in range(3):
+        lists = random_lists(bench, 30, [0, 1])
+        random_groups(bench, lists)
+        order = issue_order(lists, rng)
+        if round_index == 1:
+            # Reset while pairs are in the group path
+            cut = rng.randrange(len(order) // 2, len(order))
+            await bench.play(order[:cut], idle_rate=0.0)
+            await bench.idle(rng.randrange(GROUP_LAT - 6, GROUP_LAT))
+            await bench.reset(rng.randrange(1, 4))
+            await bench.read_groups()
+            continue
+        await bench.play(order, idle_rate=0.1)
+        await bench.drain()
+        bench.check_sums()
+        await bench.read_groups()
+        await bench.clear_groups()
+        await bench.read_groups()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_group_energy_unchanged(dut):
+    """The same pairs without and with groups give the same contributions,
+    i totals, energy and virial."""
+    bench = Bench(dut, 97)
+    await bench.start()
+    rng = bench.rng
+    await bench.load_tables(random_tables(rng), random_types(rng))
+    runs = [random_run(rng), random_run(rng)]
+    for run in runs:
+        run.energy = 1
+        run.virial = 1
+    bench.set_run(0, runs[0])
+    bench.set_run(1, runs[1])
+    lists = random_lists(bench, 40, [0, 1])
+    random_groups(bench, lists)
+    order = issue_order(lists, rng)
+    results = []
+    for groups in (0, 1):
+        for tag in (0, 1):
+            runs[tag].groups = groups
+            bench.set_run(tag, runs[tag])
+        await bench.play(order, idle_rate=0.1)
+        await bench.drain()
+        bench.check_sums()
+        observed = [entry.observed for entry in order if entry.kind == "j"]
+        results.append((observed, int(dut.part_energy.value), int(dut.part_virial.value)))
+        await bench.clear_sums()
+    await bench.read_groups()
+    bench.finish()
+    assert results[0] == results[1], "contributions, energy or virial changed with groups"

@@ -10,6 +10,7 @@
 ../../../rtl/vmd_pipe_force.v
 ../../../rtl/vmd_pipe_virial.v
 ../../../rtl/vmd_pipe_acc64.v
+../../../rtl/vmd_pipe_groups.v
 ../../../rtl/vmd_pipe_isum.v
 ../../../rtl/vmd_force_pipe.v
 tb_force_pipe.v

@@ -26,7 +26,11 @@ module tb_force_pipe (
     part_virial,
     part_clear,
     flag_clamp,
-    flag_sat
+    flag_sat,
+    group_sel,
+    group_rd_clear,
+    group_clear,
+    group_value
 );
 
   `include "vmd_defs.vh"
@@ -55,6 +59,10 @@ module tb_force_pipe (
   input wire part_clear;
   output wire flag_clamp;
   output wire flag_sat;
+  input wire [GROUP_SUM_W-1:0] group_sel;
+  input wire group_rd_clear;
+  input wire group_clear;
+  output wire [ENERGY_W-1:0] group_value;
 
   vmd_force_pipe u_force_pipe (
       .clk           (clk),
@@ -80,7 +88,11 @@ module tb_force_pipe (
       .part_virial   (part_virial),
       .part_clear    (part_clear),
       .flag_clamp    (flag_clamp),
-      .flag_sat      (flag_sat)
+      .flag_sat      (flag_sat),
+      .group_sel     (group_sel),
+      .group_rd_clear(group_rd_clear),
+      .group_clear   (group_clear),
+      .group_value   (group_value)
   );
 
 endmodule

@@ -901,7 +901,7 @@ def test_build_decode_checks():
 
 def test_run_built_checks():
     bench, buffers, cells, excl = loaded_bench()
-    for extra in (1 << 32, 1 << 64, 1 << 127, 1 << 128, 1 << 159, 1 << 13):
+    for extra in (1 << 32, 1 << 64, 1 << 127, 1 << 128, 1 << 159, 1 << 14, 1 << 15):
         bench.run([build.run_built_descriptor(extra=extra)])
         assert bench.read("ERR_CAUSE") == model.CAUSE_RESERVED
         bench.clear_stop()
@@ -961,7 +961,7 @@ def test_built_list_state():
     # kept through abort, LOAD_ATOMS and another descriptor's error stop
     bench.clear_stop()
     assert bench.read("LOADED") & 4
-    bench.run([image.load_atoms(buffers.atoms, REDUCED_ATOMS), image.descriptor(0x0B)])
+    bench.run([image.load_atoms(buffers.atoms, REDUCED_ATOMS), image.descriptor(0x0C)])
     assert bench.read("ERR_CAUSE") == model.CAUSE_BAD_OPCODE and bench.read("LOADED") & 4
     bench.clear_stop()
     bench.run([build.run_built_descriptor()])

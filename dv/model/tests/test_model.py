@@ -197,7 +197,7 @@ def error_bench(small_water):
 
 
 @pytest.mark.parametrize("case, cause", [
-    (lambda b: image.descriptor(0x0B), model.CAUSE_BAD_OPCODE),
+    (lambda b: image.descriptor(0x0C), model.CAUSE_BAD_OPCODE),
     (lambda b: image.descriptor(0x00), model.CAUSE_BAD_OPCODE),
     (lambda b: image.fence(True).__class__(image.fence(True).word | (1 << 9)), model.CAUSE_RESERVED),
     (lambda b: image.descriptor(image.OP_LOAD_ATOMS, count=4, address=b.atoms, extra=1 << 200),

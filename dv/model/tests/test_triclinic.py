@@ -551,6 +551,7 @@ def test_off_diagonal_registers():
     class Descriptor:
         energy = True
         virial = False
+        groups = False
     assert block.run_registers(Descriptor()).tilt == (-(1 << 31), (1 << 31) - 1, -2)
     block.reset()
     assert block.run_registers(Descriptor()).tilt == (0, 0, 0)

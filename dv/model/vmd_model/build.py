@@ -296,9 +296,9 @@ def build_descriptor(list_address, capacity, cell_address, excl_address=0, excl=
     return image.Descriptor(word | extra)
 
 
-def run_built_descriptor(energy=True, virial=True, extra=0):
+def run_built_descriptor(energy=True, virial=True, extra=0, groups=False):
     """RUN_PAIRS of the built list."""
-    desc = image.descriptor(image.OP_RUN_PAIRS, energy=energy, virial=virial)
+    desc = image.descriptor(image.OP_RUN_PAIRS, energy=energy, virial=virial, groups=groups)
     return image.Descriptor(desc.word | (1 << BUILT_BIT) | extra)
 
 

@@ -155,6 +155,10 @@ def region_atoms(decomposition, region):
     return system.frac[region.order], system.types[region.order], system.charges[region.order]
 
 
+def region_groups(decomposition, region):
+    return decomposition.system.group_array()[region.order]
+
+
 # -----------------------------------------------------------------------------
 # Memory layout and descriptors
 # -----------------------------------------------------------------------------
@@ -167,6 +171,7 @@ class RegionBuffers:
     identity: int = 0
     imports: dict = field(default_factory=dict)    # neighbor: address of the index list
     final_store: int = 0
+    group_store: int = 0
 
 
 @dataclass
@@ -182,17 +187,20 @@ class HaloPlan:
         descs.append(image.load_types(self.types, system.ntypes))
         return descs
 
-    def first_pass(self, index, energy=True, virial=True):
-        """Run a region's pairs, export and clear its halo ranges, store the rest."""
+    def first_pass(self, index, energy=True, virial=True, groups=False):
+        """Run a region's pairs, export and clear its halo ranges, store the rest; with groups also run with
+        groups set and store the group sums with clear."""
         region = self.decomposition.regions[index]
         buffers = self.buffers[index]
         address, count, npairs = buffers.list
         descs = [image.load_atoms(buffers.atoms, region.count)]
-        descs.append(image.run_pairs(address, count, npairs, energy, virial))
+        descs.append(image.run_pairs(address, count, npairs, energy, virial, groups))
         for neighbor in region.neighbors:
             first, size = region.ranges[neighbor]
             descs.append(image.export_forces(buffers.exports[neighbor], first, size, clear=True))
         descs.append(image.store_forces(buffers.first_store, clear=True))
+        if groups:
+            descs.append(image.store_groups(buffers.group_store, clear=True))
         return descs
 
     def second_pass(self, index):
@@ -217,7 +225,8 @@ def write_plan(memory, alloc, decomposition, table_set, slots):
     for region in decomposition.regions:
         buffers = RegionBuffers()
         frac, kinds, charges = region_atoms(decomposition, region)
-        buffers.atoms = scenario.write_atoms(memory, alloc, frac, kinds, charges)
+        buffers.atoms = scenario.write_atoms(memory, alloc, frac, kinds, charges,
+                                             region_groups(decomposition, region))
         buffers.list = scenario.write_list(memory, alloc, region.nlist)
         for neighbor in region.neighbors:
             buffers.exports[neighbor] = alloc.alloc(image.export_bytes(region.ranges[neighbor][1]))
@@ -226,6 +235,7 @@ def write_plan(memory, alloc, decomposition, table_set, slots):
         for neighbor, words in sorted(region.imports.items()):
             buffers.imports[neighbor] = write_index_list(memory, alloc, words)
         buffers.final_store = alloc.alloc(scenario.store_size(region.count))
+        buffers.group_store = alloc.alloc(image.GROUP_BYTES)
         all_buffers.append(buffers)
     return HaloPlan(decomposition, table_slots, types, all_buffers)
 
@@ -250,6 +260,11 @@ def owned_forces(decomposition, region_forces):
 
 def whole_box_store(box, nlist, table_set, build="small", class_map=scenario.DEFAULT_CLASS_MAP):
     """The model's STORE_FORCES of the whole box in one step on one block."""
+    return whole_box_results(box, nlist, table_set, build, class_map)[0]
+
+
+def whole_box_results(box, nlist, table_set, build="small", class_map=scenario.DEFAULT_CLASS_MAP, groups=False):
+    """The model's STORE_FORCES of the whole box in one step on one block, and with groups its STORE_GROUPS."""
     # imported here because the model imports this module for the walk
     from . import model
 
@@ -262,8 +277,10 @@ def whole_box_store(box, nlist, table_set, build="small", class_map=scenario.DEF
     for name, value in writes:
         block.write(model.OFFSET[name], value)
     buffers = scenario.write_step_inputs(memory, alloc, box, table_set, [nlist], scenario.used_slots(class_map))
-    tail, _ = ring.put(scenario.step_descriptors(buffers, box.count, box.ntypes))
+    group_store = alloc.alloc(image.GROUP_BYTES) if groups else None
+    tail, _ = ring.put(scenario.step_descriptors(buffers, box.count, box.ntypes, groups=groups,
+                                                 group_store=group_store))
     block.write(model.OFFSET["RING_TAIL"], tail)
     if block.err_cause:
         raise RuntimeError("whole box step stopped with cause %d" % block.err_cause)
-    return block.stores[-1]
+    return block.stores[-1], (block.group_stores[-1] if groups else None)

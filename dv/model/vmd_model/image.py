@@ -23,6 +23,7 @@ OP_FENCE          = 0x06
 OP_EXPORT_FORCES  = 0x07
 OP_IMPORT_FORCES  = 0x08
 OP_SPREAD_CHARGES = 0x0A
+OP_STORE_GROUPS   = 0x0B
 
 OPCODE_NAMES = {
     OP_LOAD_ATOMS: "LOAD_ATOMS",
@@ -34,12 +35,14 @@ OPCODE_NAMES = {
     OP_EXPORT_FORCES: "EXPORT_FORCES",
     OP_IMPORT_FORCES: "IMPORT_FORCES",
     OP_SPREAD_CHARGES: "SPREAD_CHARGES",
+    OP_STORE_GROUPS: "STORE_GROUPS",
 }
 
 IRQ_BIT     = 8
 CLEAR_BIT   = 9
 ENERGY_BIT  = 10
 VIRIAL_BIT  = 11
+GROUPS_BIT  = 13
 ARG_LSB     = 16
 ARG_BITS    = 7
 COUNT_LSB   = 32
@@ -61,16 +64,17 @@ USED_BITS = {
     OP_LOAD_ATOMS: FIELD_OPCODE | FIELD_COUNT | FIELD_ADDRESS,
     OP_LOAD_TABLE: FIELD_OPCODE | FIELD_ARG | FIELD_ADDRESS,
     OP_LOAD_TYPES: FIELD_OPCODE | FIELD_ARG | FIELD_ADDRESS,
-    OP_RUN_PAIRS: FIELD_OPCODE | (1 << ENERGY_BIT) | (1 << VIRIAL_BIT) | FIELD_COUNT | FIELD_ADDRESS
-    | FIELD_NPAIRS,
+    OP_RUN_PAIRS: FIELD_OPCODE | (1 << ENERGY_BIT) | (1 << VIRIAL_BIT) | (1 << GROUPS_BIT) | FIELD_COUNT
+    | FIELD_ADDRESS | FIELD_NPAIRS,
     OP_STORE_FORCES: FIELD_OPCODE | (1 << CLEAR_BIT) | FIELD_ADDRESS,
     OP_FENCE: FIELD_OPCODE | (1 << IRQ_BIT),
     OP_EXPORT_FORCES: FIELD_OPCODE | (1 << CLEAR_BIT) | FIELD_COUNT | FIELD_ADDRESS | FIELD_FIRST,
     OP_IMPORT_FORCES: FIELD_OPCODE | FIELD_COUNT | FIELD_ADDRESS | FIELD_INDEX,
     OP_SPREAD_CHARGES: FIELD_OPCODE | FIELD_COUNT | FIELD_FIRST,
+    OP_STORE_GROUPS: FIELD_OPCODE | (1 << CLEAR_BIT) | FIELD_ADDRESS,
 }
 HAS_ADDRESS = (OP_LOAD_ATOMS, OP_LOAD_TABLE, OP_LOAD_TYPES, OP_RUN_PAIRS, OP_STORE_FORCES, OP_EXPORT_FORCES,
-               OP_IMPORT_FORCES)
+               OP_IMPORT_FORCES, OP_STORE_GROUPS)
 
 
 @dataclass(frozen=True)
@@ -99,6 +103,10 @@ class Descriptor:
     @property
     def virial(self):
         return self.flag(VIRIAL_BIT)
+
+    @property
+    def groups(self):
+        return self.flag(GROUPS_BIT)
 
     @property
     def arg(self):
@@ -140,18 +148,21 @@ class Descriptor:
             return "%s first=%d count=%d" % (name, self.first, self.count)
         if self.opcode == OP_IMPORT_FORCES:
             return "%s count=%d address=0x%x index=0x%x" % (name, self.count, self.address, self.index)
+        if self.opcode == OP_STORE_GROUPS:
+            return "%s address=0x%x clear=%d" % (name, self.address, self.clear)
         return "%s arg=%d count=%d address=0x%x npairs=%d flags=0x%x" % (
-            name, self.arg, self.count, self.address, self.npairs, (self.word >> 8) & 0xF)
+            name, self.arg, self.count, self.address, self.npairs, (self.word >> 8) & 0xFF)
 
 
 def descriptor(opcode, irq=False, clear=False, energy=False, virial=False, arg=0, count=0, address=0,
-               npairs=0, first=0, index=0, extra=0):
+               npairs=0, first=0, index=0, extra=0, groups=False):
     """Descriptor from fields; extra is ORed in raw, for reserved-bit cases."""
     word = opcode & FIELD_OPCODE
     word |= int(bool(irq)) << IRQ_BIT
     word |= int(bool(clear)) << CLEAR_BIT
     word |= int(bool(energy)) << ENERGY_BIT
     word |= int(bool(virial)) << VIRIAL_BIT
+    word |= int(bool(groups)) << GROUPS_BIT
     word |= (arg & ((1 << ARG_BITS) - 1)) << ARG_LSB
     word |= (count & 0xFFFFFFFF) << COUNT_LSB
     word |= (address & ((1 << 64) - 1)) << ADDRESS_LSB
@@ -173,8 +184,9 @@ def load_types(address, ntypes):
     return descriptor(OP_LOAD_TYPES, arg=ntypes, address=address)
 
 
-def run_pairs(address, count, npairs, energy=True, virial=True):
-    return descriptor(OP_RUN_PAIRS, energy=energy, virial=virial, count=count, address=address, npairs=npairs)
+def run_pairs(address, count, npairs, energy=True, virial=True, groups=False):
+    return descriptor(OP_RUN_PAIRS, energy=energy, virial=virial, count=count, address=address, npairs=npairs,
+                      groups=groups)
 
 
 def store_forces(address, clear=True):
@@ -195,6 +207,10 @@ def import_forces(address, index, count):
 
 def spread_charges(first, count, extra=0):
     return descriptor(OP_SPREAD_CHARGES, count=count, first=first, extra=extra)
+
+
+def store_groups(address, clear=True, extra=0):
+    return descriptor(OP_STORE_GROUPS, clear=clear, address=address, extra=extra)
 
 
 # -----------------------------------------------------------------------------
@@ -254,14 +270,23 @@ def beats(nbytes):
 # Atom, table and type images
 # -----------------------------------------------------------------------------
 ATOM_BYTES = 16
+GROUP_LSB  = 6          # record bits 103:102, bits 7:6 of the fourth word
+GROUP_MASK = 0x3
+SPARE_LSB  = 8          # record bits 111:104, ignored
+SPARE_MASK = 0xFF
 
 
-def atom_image(frac, types, charges):
+def atom_image(frac, types, charges, groups=None, spare=None):
+    """Atom records; spare fills the ignored bits 111:104."""
     count = len(types)
     record = np.zeros((count, 4), dtype=np.uint32)
     record[:, 0:3] = np.asarray(frac, dtype=np.uint64).astype(np.uint32)
     charge16 = (np.asarray(charges, dtype=np.int64) & 0xFFFF).astype(np.uint32)
     record[:, 3] = (np.asarray(types, dtype=np.uint32) & 0x3F) | (charge16 << 16)
+    if groups is not None:
+        record[:, 3] |= (np.asarray(groups, dtype=np.uint32) & GROUP_MASK) << GROUP_LSB
+    if spare is not None:
+        record[:, 3] |= (np.asarray(spare, dtype=np.uint32) & SPARE_MASK) << SPARE_LSB
     return record.astype("<u4").tobytes()
 
 
@@ -272,6 +297,11 @@ def parse_atoms(data, count):
     charge = (record[:, 3] >> 16) & 0xFFFF
     charge = np.where(charge >= 0x8000, charge - 0x10000, charge)
     return frac, types, charge
+
+
+def parse_groups(data, count):
+    record = np.frombuffer(bytes(data[:count * ATOM_BYTES]), dtype="<u4").reshape(count, 4).astype(np.int64)
+    return (record[:, 3] >> GROUP_LSB) & GROUP_MASK
 
 
 SEGMENT_BYTES = 32
@@ -424,3 +454,28 @@ def export_bytes(count):
 def parse_trailer(data):
     words = [numeric.to_signed(int.from_bytes(data[8 * k:8 * k + 8], "little"), 64) for k in range(8)]
     return words[0], tuple(words[1:7]), words[7]
+
+
+# -----------------------------------------------------------------------------
+# Group sums
+# -----------------------------------------------------------------------------
+GROUP_SUMS  = 20
+GROUP_BEATS = 3
+GROUP_BYTES = GROUP_BEATS * BEAT_BYTES
+
+
+def group_sum_index(pair, coulomb):
+    """Slot of a sum in the stored beats: 2p for Lennard-Jones, 2p + 1 for Coulomb."""
+    return 2 * pair + int(bool(coulomb))
+
+
+def group_bytes(sums):
+    """The 192 bytes of STORE_GROUPS from the twenty sums in slot order."""
+    data = b"".join((int(v) & ((1 << 64) - 1)).to_bytes(8, "little") for v in sums)
+    return data + bytes(GROUP_BYTES - len(data))
+
+
+def parse_group_bytes(data):
+    """Twenty signed sums and the bytes past them."""
+    sums = tuple(numeric.to_signed(int.from_bytes(data[8 * s:8 * s + 8], "little"), 64) for s in range(GROUP_SUMS))
+    return sums, bytes(data[8 * GROUP_SUMS:GROUP_BYTES])

@@ -190,6 +190,9 @@ class PairBatch:
     energy: np.ndarray      # (n,) int64, zero without the energy flag
     virial: np.ndarray      # (n, 6) int64, zero without the virial flag
     clamp: np.ndarray       # (n,) bool
+    lennard_jones: np.ndarray = None    # (n,) int64, dispersion plus repulsion energy, whatever the flags
+    coulomb: np.ndarray = None          # (n,) int64, electrostatic energy, whatever the flags
+    pair_energy: np.ndarray = None      # (n,) int64, the energy of section 7.4, whatever the flags
 
 
 def evaluate_batch(frac_i, frac_j, type_i, type_j, charge_i, charge_j, classes, run, table_words, c6, c12):
@@ -214,9 +217,12 @@ def evaluate_batch(frac_i, frac_j, type_i, type_j, charge_i, charge_j, classes, 
     energy = np.zeros(count, dtype=np.int64)
     virial = np.zeros((count, 6), dtype=np.int64)
     clamp = np.zeros(count, dtype=bool)
+    lennard_jones = np.zeros(count, dtype=np.int64)
+    coulomb = np.zeros(count, dtype=np.int64)
+    all_energy = np.zeros(count, dtype=np.int64)
     rows = np.flatnonzero(inside)
     if len(rows) == 0:
-        return PairBatch(inside, force, saturated, energy, virial, clamp)
+        return PairBatch(inside, force, saturated, energy, virial, clamp, lennard_jones, coulomb, all_energy)
 
     # segment index and Horner variable
     base = numeric.table_base(run.cutoff2)
@@ -252,7 +258,7 @@ def evaluate_batch(frac_i, frac_j, type_i, type_j, charge_i, charge_j, classes, 
         limited = _sat(product, numeric.SCALAR_BITS)
         sat_in |= limited != product
         scalar_sum += limited
-        energy_parts.append((he * k) >> words[:, 1, 4])
+        energy_parts.append(np.where(on, (he * k) >> words[:, 1, 4], 0))
     scalar = _sat(scalar_sum, numeric.SCALAR_BITS)
     sat_in |= scalar != scalar_sum
 
@@ -276,7 +282,10 @@ def evaluate_batch(frac_i, frac_j, type_i, type_j, charge_i, charge_j, classes, 
             virial[rows, index] = np.where((s_in[:, a] ^ neg[:, b]) == 1, -v, v)
     if run.energy:
         energy[rows] = pair_energy
-    return PairBatch(inside, force, saturated, energy, virial, clamp)
+    all_energy[rows] = pair_energy
+    lennard_jones[rows] = energy_parts[numeric.LANE_DISPERSION] + energy_parts[numeric.LANE_REPULSION]
+    coulomb[rows] = energy_parts[numeric.LANE_ELECTROSTATIC]
+    return PairBatch(inside, force, saturated, energy, virial, clamp, lennard_jones, coulomb, all_energy)
 
 
 def wrapped_sum64(values):
@@ -285,6 +294,21 @@ def wrapped_sum64(values):
     high = int(np.sum(values >> 32))
     low = int(np.sum(values & MASK32))
     return numeric.wrap((high << 32) + low, 64)
+
+
+GROUP_PAIR_INDEX = np.array([[numeric.group_pair(a, b) for b in range(numeric.GROUPS)]
+                             for a in range(numeric.GROUPS)], dtype=np.int64)
+
+
+def batch_group_sums(batch, group_i, group_j):
+    """The twenty addends of a batch in slot order, Lennard-Jones then Coulomb for each group pair."""
+    pair = GROUP_PAIR_INDEX[np.asarray(group_i, dtype=np.int64), np.asarray(group_j, dtype=np.int64)]
+    sums = []
+    for p in range(numeric.GROUP_PAIRS):
+        rows = pair == p
+        sums.append(wrapped_sum64(batch.lennard_jones[rows]))
+        sums.append(wrapped_sum64(batch.coulomb[rows]))
+    return sums
 
 
 # -----------------------------------------------------------------------------
@@ -301,6 +325,8 @@ class StoreResult:
     energy: int
     virial: tuple
     clear: bool
+    run_mark: int = 0            # runs executed before the store
+    energy_start: int = 0        # runs executed before the energy total was last cleared
 
     @property
     def trailer_address(self):
@@ -345,6 +371,24 @@ class RunRecord:
     inside: int
     clamp: bool
     saturation: bool
+    pair_energy: int = 0         # energy of every pair, whatever the energy flag, modulo 2^64
+    group_sums: tuple = ()       # what the run added to the twenty sums, with groups set
+
+
+@dataclass
+class GroupStoreResult:
+    descriptor_address: int
+    address: int
+    sums: tuple                  # twenty signed sums in slot order
+    clear: bool
+    cause: int
+    run_start: int               # runs executed before the sums were last cleared
+    run_end: int                 # runs executed before the store
+    energy_added: int            # pair energy of the runs with groups since the clear, modulo 2^64
+    known: bool = True           # False after a run with groups that stopped part way
+
+    def expected_bytes(self):
+        return image.group_bytes(self.sums)
 
 
 @dataclass
@@ -510,6 +554,7 @@ class VmdModel:
         self.atom_frac = np.zeros((self.capacity, 3), dtype=np.int64)
         self.atom_type = np.zeros(self.capacity, dtype=np.int64)
         self.atom_charge = np.zeros(self.capacity, dtype=np.int64)
+        self.atom_group = np.zeros(self.capacity, dtype=np.int64)
         self.table_words = np.zeros((SLOTS, numeric.SEG_COUNT, 2, 5), dtype=np.int64)
         self.type_entries = []
         self.accumulators.clear_all()
@@ -523,6 +568,14 @@ class VmdModel:
         self.built = None
         self.list_nlists = 0
         self.list_npairs = 0
+        self.group_stores = []
+        self.clear_groups()
+        self.energy_start = 0
+
+    def clear_groups(self):
+        self.group_sums = [0] * numeric.GROUP_SUMS
+        self.group_known = True
+        self.group_start = len(self.runs)
 
     def abort(self, runs_cut=0):
         """CTRL.ABORT. runs_cut counts runs the block started and the abort cut short."""
@@ -534,6 +587,8 @@ class VmdModel:
         self.virial_total = [0] * 6
         self.energy_register = 0
         self.energy_register_known = True
+        self.energy_start = len(self.runs)
+        self.clear_groups()
         self.err_cause = 0
         self.err_addr = 0
         self.stopped = False
@@ -752,6 +807,8 @@ class VmdModel:
             cause = self.build_list(desc, address)
         elif op == image.OP_SPREAD_CHARGES:
             cause = self.spread_charges(desc, address)
+        elif op == image.OP_STORE_GROUPS:
+            cause = self.store_groups(desc, address)
         elif op == image.OP_FENCE:
             self.completed = (self.completed + self.since_fence + 1) & MASK32
             self.since_fence = 0
@@ -772,6 +829,7 @@ class VmdModel:
         self.atom_frac[:desc.count] = frac
         self.atom_type[:desc.count] = types
         self.atom_charge[:desc.count] = charges
+        self.atom_group[:desc.count] = image.parse_groups(self.memory.read(desc.address, nbytes), desc.count)
         self.atoms_loaded = True
         return CAUSE_NONE
 
@@ -808,6 +866,7 @@ class VmdModel:
             energy=desc.energy,
             virial=desc.virial,
             ntypes=self.ntypes,
+            groups=desc.groups,
         )
 
     def type_matrices(self, ntypes):
@@ -869,6 +928,9 @@ class VmdModel:
             desc = self.built
         parsed, cause = self.parse_list(desc)
         if cause:
+            # pairs issued before the stop add to the sums, which the model does not follow
+            if run.groups:
+                self.group_known = False
             return cause
         pair_i, pair_j, classes = parsed
         batch = self.evaluate(pair_i, pair_j, classes, run)
@@ -884,8 +946,13 @@ class VmdModel:
         if run.energy:
             # The energy registers follow the totals only when a store collects them
             self.energy_register_known = False
+        pair_energy = wrapped_sum64(batch.pair_energy)
+        added = ()
+        if run.groups:
+            added = tuple(batch_group_sums(batch, self.atom_group[pair_i], self.atom_group[pair_j]))
+            self.group_sums = [numeric.wrap(total + value, 64) for total, value in zip(self.group_sums, added)]
         self.runs.append(RunRecord(address, run, desc.count, desc.npairs, int(np.count_nonzero(batch.inside)),
-                                   clamp, saturation))
+                                   clamp, saturation, pair_energy, added))
         return CAUSE_NONE
 
     def evaluate(self, pair_i, pair_j, classes, run):
@@ -904,7 +971,8 @@ class VmdModel:
             return CAUSE_AXI_WRITE
         forces, overflow, known = self.accumulators.read(count)
         self.stores.append(StoreResult(address, desc.address, count, forces, overflow, known,
-                                       self.energy_total, tuple(self.virial_total), desc.clear))
+                                       self.energy_total, tuple(self.virial_total), desc.clear,
+                                       run_mark=len(self.runs), energy_start=self.energy_start))
         self.write_records(desc.address, forces, overflow)
         self.memory.write(trailer, image.trailer_bytes(self.energy_total, self.virial_total))
         self.energy_register = self.energy_total
@@ -914,7 +982,23 @@ class VmdModel:
             self.energy_total = 0
             self.virial_total = [0] * 6
             self.energy_register = 0
+            self.energy_start = len(self.runs)
         return CAUSE_NONE
+
+    def store_groups(self, desc, address):
+        """STORE_GROUPS: every sum is read, so a clear cut by a write error still zeroes all twenty."""
+        cause = CAUSE_AXI_WRITE if self._write_fails(desc.address, image.GROUP_BYTES) else CAUSE_NONE
+        added = 0
+        for run in self.runs[self.group_start:]:
+            if run.registers.groups:
+                added = numeric.wrap(added + run.pair_energy, 64)
+        self.group_stores.append(GroupStoreResult(address, desc.address, tuple(self.group_sums), desc.clear, cause,
+                                                  self.group_start, len(self.runs), added, self.group_known))
+        if not cause:
+            self.memory.write(desc.address, image.group_bytes(self.group_sums))
+        if desc.clear:
+            self.clear_groups()
+        return cause
 
     def write_records(self, address, forces, overflow):
         """Records into the model's memory; an overflow bit the order decides is written as predicted."""

@@ -37,6 +37,10 @@ CLASS_EXCLUDED = 1
 CLASS_SCALED14 = 2
 CLASS_HEADER   = 3
 
+GROUPS      = 4
+GROUP_PAIRS = 10
+GROUP_SUMS  = 2 * GROUP_PAIRS
+
 
 # -----------------------------------------------------------------------------
 # Integer helpers
@@ -239,6 +243,17 @@ def slots_in_use(class_map):
     return used
 
 
+# -----------------------------------------------------------------------------
+# Group pairs
+# -----------------------------------------------------------------------------
+GROUP_PAIR_ORDER = tuple((low, high) for low in range(GROUPS) for high in range(low, GROUPS))
+
+
+def group_pair(group_a, group_b):
+    """Number p of the unordered group pair (min, max)."""
+    return GROUP_PAIR_ORDER.index((min(group_a, group_b), max(group_a, group_b)))
+
+
 def type_index(type_a, type_b):
     low, high = min(type_a, type_b), max(type_a, type_b)
     return high * (high + 1) // 2 + low
@@ -314,6 +329,7 @@ class RunRegisters:
     virial: bool
     ntypes: int
     tilt: tuple = (0, 0, 0)         # BOX_BX, BOX_CX, BOX_CY as signed values
+    groups: bool = False
 
 
 @dataclass(frozen=True)
@@ -326,6 +342,8 @@ class PairResult:
     clamp: bool
     saturation: bool
     scalar: int
+    lennard_jones: int = 0      # dispersion plus repulsion lane energy, whatever the energy flag
+    coulomb: int = 0            # electrostatic lane energy, whatever the energy flag
 
 
 ZERO_VIRIAL = (0, 0, 0, 0, 0, 0)
@@ -346,7 +364,7 @@ def evaluate_pair(atom_i, atom_j, pair_class, run, tables, type_entries):
     coefs = (c6, c12, charge_product(atom_i[4], atom_j[4]))
 
     scalar_sum = 0
-    energy_sum = 0
+    lane_energies = [0, 0, 0]
     saturated = False
     for lane, slot in enumerate(lane_slots(run.class_map, pair_class)):
         if slot is None:
@@ -355,7 +373,8 @@ def evaluate_pair(atom_i, atom_j, pair_class, run, tables, type_entries):
         lane_scalar, lane_saturated = lane_force(horner(seg.force, t), coefs[lane], seg.force.shift)
         saturated = saturated or lane_saturated
         scalar_sum += lane_scalar
-        energy_sum += lane_energy(horner(seg.energy, t), coefs[lane], seg.energy.shift)
+        lane_energies[lane] = lane_energy(horner(seg.energy, t), coefs[lane], seg.energy.shift)
+    energy_sum = sum(lane_energies)
     saturated = saturated or saturates(scalar_sum, SCALAR_BITS)
     scalar = sat(scalar_sum, SCALAR_BITS)
     energy = sat(energy_sum, ENERGY_BITS)
@@ -371,6 +390,8 @@ def evaluate_pair(atom_i, atom_j, pair_class, run, tables, type_entries):
         clamp,
         saturated,
         scalar,
+        lane_energies[LANE_DISPERSION] + lane_energies[LANE_REPULSION],
+        lane_energies[LANE_ELECTROSTATIC],
     )
 
 

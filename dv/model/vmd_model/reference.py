@@ -105,6 +105,8 @@ class ReferenceResult:
     energy: float           # kJ mol^-1
     virial: np.ndarray      # (6,) xx yy zz xy xz yz, kJ mol^-1
     pairs_inside: int
+    group_energy: np.ndarray = None     # (10, 2) Lennard-Jones and Coulomb sum of each group pair, kJ mol^-1
+    group_magnitude: np.ndarray = None  # (10, 2) sums of the magnitudes of the same pair energies
 
 
 def evaluate(system, pair_i, pair_j, pair_class, physics, cutoff2, floor2=0, class_map=0x005F3015,
@@ -138,6 +140,7 @@ def evaluate(system, pair_i, pair_j, pair_class, physics, cutoff2, floor2=0, cla
 
     scalar = np.zeros(len(pair_i))
     energy = np.zeros(len(pair_i))
+    coulomb = np.zeros(len(pair_i))
     for cls in (numeric.CLASS_NORMAL, numeric.CLASS_EXCLUDED, numeric.CLASS_SCALED14):
         rows = np.flatnonzero(inside & (pair_class == cls))
         if len(rows) == 0:
@@ -149,13 +152,27 @@ def evaluate(system, pair_i, pair_j, pair_class, physics, cutoff2, floor2=0, cla
             u, g = slot_energy_and_scalar(physics, slot, r_kernel[rows])
             scalar[rows] += coef[lane][rows] * g
             energy[rows] += coef[lane][rows] * u
+            if lane == numeric.LANE_ELECTROSTATIC:
+                coulomb[rows] += coef[lane][rows] * u
+    lennard_jones = energy - coulomb
 
     force = scalar[:, None] * rvec
     forces = np.zeros((system.count, 3))
     np.add.at(forces, pair_i, force)
     np.add.at(forces, pair_j, -force)
     virial = np.array([np.sum(rvec[:, a] * force[:, b]) for a, b in numeric.VIRIAL_AXES])
-    return ReferenceResult(forces, float(np.sum(energy)), virial, int(np.count_nonzero(inside)))
+
+    # group pair energies
+    groups = system.group_array() if hasattr(system, "group_array") else np.zeros(system.count, dtype=np.int64)
+    table = np.array([[numeric.group_pair(a, b) for b in range(numeric.GROUPS)] for a in range(numeric.GROUPS)])
+    pair = table[groups[pair_i], groups[pair_j]]
+    group_energy = np.zeros((numeric.GROUP_PAIRS, 2))
+    group_magnitude = np.zeros((numeric.GROUP_PAIRS, 2))
+    for term, values in enumerate((lennard_jones, coulomb)):
+        np.add.at(group_energy[:, term], pair, values)
+        np.add.at(group_magnitude[:, term], pair, np.abs(values))
+    return ReferenceResult(forces, float(np.sum(energy)), virial, int(np.count_nonzero(inside)), group_energy,
+                           group_magnitude)
 
 
 def force_rms_error(forces, reference):

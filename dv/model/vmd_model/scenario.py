@@ -47,8 +47,8 @@ class StepBuffers:
     store: int = 0
 
 
-def write_atoms(memory, alloc, frac, types, charges):
-    data = image.atom_image(frac, types, charges)
+def write_atoms(memory, alloc, frac, types, charges, groups=None, spare=None):
+    data = image.atom_image(frac, types, charges, groups, spare)
     address = alloc.alloc(len(data))
     memory.write(address, data)
     return address
@@ -89,7 +89,7 @@ def store_size(atom_count):
 def write_step_inputs(memory, alloc, box, table_set, lists, slots=None):
     """Atoms, tables, types and lists of a water box step."""
     buffers = StepBuffers()
-    buffers.atoms = write_atoms(memory, alloc, box.frac, box.types, box.charges)
+    buffers.atoms = write_atoms(memory, alloc, box.frac, box.types, box.charges, getattr(box, "groups", None))
     for slot in (slots if slots is not None else sorted(table_set.slots)):
         buffers.slots[slot] = write_slot(memory, alloc, table_set.segments(slot))
     buffers.types = write_types(memory, alloc, box.type_entries())
@@ -106,11 +106,15 @@ def load_descriptors(buffers, atom_count, ntypes):
     return descs
 
 
-def step_descriptors(buffers, atom_count, ntypes, energy=True, virial=True, clear=True, irq=True):
-    """Loads, one RUN_PAIRS per list, STORE_FORCES and FENCE."""
+def step_descriptors(buffers, atom_count, ntypes, energy=True, virial=True, clear=True, irq=True, groups=False,
+                     group_store=None):
+    """Loads, one RUN_PAIRS per list, STORE_FORCES, with group_store STORE_GROUPS there, and FENCE."""
     descs = load_descriptors(buffers, atom_count, ntypes)
-    descs += [image.run_pairs(address, count, npairs, energy, virial) for address, count, npairs in buffers.lists]
+    descs += [image.run_pairs(address, count, npairs, energy, virial, groups)
+              for address, count, npairs in buffers.lists]
     descs.append(image.store_forces(buffers.store, clear))
+    if group_store is not None:
+        descs.append(image.store_groups(group_store, clear))
     descs.append(image.fence(irq))
     return descs
 

@@ -3,7 +3,7 @@
 # =============================================================================
 
 import math
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -84,6 +84,7 @@ class System:
     scaled14: set = field(default_factory=set)
     tilt_reg: tuple = (0, 0, 0)     # BOX_BX/CX/CY register values, signed
     shape: str = "ortho"
+    groups: np.ndarray = None       # (N,) int, 0 to 3; None puts every atom in group 0
 
     @property
     def count(self):
@@ -117,6 +118,11 @@ class System:
 
     def charges_e(self):
         return self.charges.astype(np.float64) * tables.CHARGE_UNIT
+
+    def group_array(self):
+        if self.groups is None:
+            return np.zeros(self.count, dtype=np.int64)
+        return np.asarray(self.groups, dtype=np.int64)
 
     def c6_nm(self):
         return self.c6.astype(np.float64) * self.c6_unit
@@ -371,6 +377,31 @@ def water_box(atoms=4096, seed=1, chains=None, density=ATOM_DENSITY, shape="orth
         tilt_reg=tilt_reg,
         shape=shape,
     )
+
+
+# -----------------------------------------------------------------------------
+# Atom groups
+# -----------------------------------------------------------------------------
+def solute_groups(system, first=3, second=3):
+    """The first molecules in group 1, the next ones in group 2 and the rest in group 0.
+
+    The water box places its chains first, so group 1 holds chains with
+    their exclusions and 1-4 pairs.
+    """
+    groups = np.zeros(system.count, dtype=np.int64)
+    for molecule in system.molecules[:first]:
+        groups[molecule] = 1
+    for molecule in system.molecules[first:first + second]:
+        groups[molecule] = 2
+    return groups
+
+
+def random_groups(system, rng):
+    return rng.integers(0, 4, size=system.count).astype(np.int64)
+
+
+def with_groups(system, groups):
+    return replace(system, groups=np.asarray(groups, dtype=np.int64))
 
 
 # -----------------------------------------------------------------------------

@@ -7,11 +7,13 @@
 # ----------------------------------------------------------------------------
 # Arguments: toplevel, sources, seed, extra options. The run stops at the first
 # $error, so that a failing checker ends the simulation inside the test that
-# tripped it. Otherwise cocotb would still report that test as passed.
+# tripped it. Otherwise cocotb would still report that test as passed. The
+# simulator builds and runs in one thread, so that a test module is one job
+# of the make job limit.
 SIM_TIMESCALE := 1ns/1ps
 
 sim_cocotb = poppy sim $(2) --top $(1) --timescale $(SIM_TIMESCALE) \
-  --seed $(3) --stop-after-errors 1 $(4) \
+  --seed $(3) --stop-after-errors 1 --threads 1 --build-threads 1 $(4) \
   -vpi "$$(cocotb-config --lib-name-path vpi icarus)"
 
 # Random start state: arguments are the module and the seed

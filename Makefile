@@ -44,22 +44,61 @@ TEST_NAMES := $(sort $(patsubst TEST_%,%,$(filter TEST_%,$(filter-out $(VARIABLE
 all: lint test elab
 
 # ----------------------------------------------------------------------------
+# Job limit and job times
+# ----------------------------------------------------------------------------
+# A make below another make takes its slots from the job server it inherits,
+# so it gets a -j of its own only where none runs. A second -j would open a
+# second server and let both run JOBS jobs at once.
+jobs_flag = $(if $(filter --jobserver-auth=%,$(MAKEFLAGS)),,-j$(JOBS))
+
+# Wall and processor seconds of a job, written to the file given. The recipe
+# sets start to the output of date +%s first. The builtin times gives the
+# processor time of the commands that the shell has waited for.
+job_seconds = times > $(1).tmp; \
+  awk -v wall=$$(( $$(date +%s) - start )) 'NR == 2 { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
+    printf "wall %d cpu %d\n", wall, user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] + 0.5 }' $(1).tmp > $(1); \
+  rm -f $(1).tmp
+
+# Only one thread per simulation, so that a job is one core
+JOB_THREADS := OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1
+
+# Jobs with a larger time limit are the longer ones, so they start first.
+# Arguments: names and the prefix of their scale variables.
+TIMEOUT_SCALES := 9 8 7 6 5 4 3 2
+long_first = $(foreach scale,$(TIMEOUT_SCALES),$(foreach name,$(1),$(if $(filter $(scale),$($(2)$(name))),$(name)))) \
+  $(foreach name,$(1),$(if $(filter $(TIMEOUT_SCALES),$($(2)$(name))),,$(name)))
+
+# ----------------------------------------------------------------------------
 # Per-landing checks
 # ----------------------------------------------------------------------------
-# Elaboration, proofs and mutants run beside lint, tests and coverage. The
-# long single-solver proofs of the second lane would otherwise leave most
-# cores idle. Its log is printed once both lanes are done, followed again by
-# the test summary.
-CHECK_SIDE_LOG := $(BUILD_DIR)/check-side.log
+# The jobs of lint, test, coverage, elab, formal and mutants run in one make
+# under one limit of JOBS jobs, in the order listed: the short lint and
+# elaboration jobs, the mutant proofs, the coverage models, the proofs, then
+# tests and coverage runs module by module, longest first, and the mutant
+# test runs. The summaries follow, the test summary last.
+CHECK_TARGETS = $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
+  $(MUTANT_PROOF_TARGETS) $(COVERAGE_MODEL_TARGETS) $(FORMAL_TARGETS) \
+  $(foreach name,$(TEST_ORDER),run-$(name) coverage-run-$(name)) $(MUTANT_TEST_TARGETS)
+JOB_TIMES := $(PYTHON) dv/job_times.py
 
 check: $(VENV_STAMP)
-	mkdir -p $(BUILD_DIR)
+	$(test_clean)
+	$(coverage_clean)
+	$(formal_clean)
+	$(mutants_clean)
+	start=$$(date +%s); \
 	status=0; \
-	$(MAKE) --no-print-directory -k elab formal mutants > $(CHECK_SIDE_LOG) 2>&1 & side=$$!; \
-	$(MAKE) --no-print-directory -k lint test coverage || status=1; \
-	wait $$side || status=1; \
-	echo "---- elab, formal and mutants ----"; \
-	cat $(CHECK_SIDE_LOG); \
+	$(MAKE) --no-print-directory -k $(jobs_flag) $(CHECK_TARGETS) || status=1; \
+	echo "jobs done after $$(( $$(date +%s) - start )) s on $$(nproc) cores, load $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
+	echo "---- coverage ----"; \
+	$(coverage_summary); \
+	echo "---- formal ----"; \
+	$(formal_summary); \
+	echo "---- mutants ----"; \
+	$(mutants_summary); \
+	echo "---- jobs ----"; \
+	$(JOB_TIMES) $(TEST_DIR) $(COVERAGE_DIR) $(FORMAL_DIR) $(MUTANT_DIR) || status=1; \
+	echo "---- test ----"; \
 	$(SUMMARY) $(TEST_NAMES) || status=1; \
 	exit $$status
 
@@ -107,11 +146,18 @@ endif
 TEST_FILTER := $(if $(TESTCASE),(^|\.)$(TESTCASE)$$,$(COCOTB_TEST_FILTER))
 SUMMARY     := $(PYTHON) dv/tests/results.py --dir $(TEST_DIR) $(if $(TEST_FILTER),--filtered)
 
+# Modules with a larger time limit start first, the others by build with the
+# large build first
+TEST_ORDER   := $(strip $(call long_first,$(foreach build,large small unit,$(foreach name,$(TEST_NAMES),$(if $(filter $(build),$(call test_build,$(name))),$(name)))),TIMEOUT_SCALE_))
+TEST_TARGETS := $(addprefix run-,$(TEST_ORDER))
+
 # Old results go first, so that a module that fails to start is never read
 # from an earlier run.
+test_clean = rm -rf $(addprefix $(TEST_DIR)/,$(TEST_NAMES))
+
 test: $(VENV_STAMP)
-	rm -rf $(addprefix $(TEST_DIR)/,$(TEST_NAMES))
-	$(if $(TEST_NAMES),$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(TEST_NAMES)) || true)
+	$(test_clean)
+	$(if $(TEST_NAMES),$(MAKE) --no-print-directory -k $(jobs_flag) $(TEST_TARGETS) || true)
 	$(SUMMARY) $(TEST_NAMES)
 
 test-one: $(VENV_STAMP)
@@ -127,21 +173,24 @@ $(addprefix run-,$(TEST_NAMES)): run-%: $(VENV_STAMP)
 	@case "$(call test_build,$*)" in small|large|unit) ;; \
 	  *) echo "TEST_$* names no build of small, large or unit" | tee $(TEST_DIR)/$*/sim.log; exit 1 ;; esac
 	@echo "run $*"
-	@export PATH="$(abspath $(VENV))/bin:$$PATH" \
+	@start=$$(date +%s); \
+	export PATH="$(abspath $(VENV))/bin:$$PATH" \
 	  PYTHONPATH="$(abspath dv/model):$(abspath dv/tests)" \
 	  COCOTB_TEST_MODULES=test_$* \
 	  COCOTB_TOPLEVEL=$(call test_top,$*) \
 	  COCOTB_RESULTS_FILE=results.xml \
 	  COCOTB_RANDOM_SEED=$(SEED) \
 	  COCOTB_TEST_FILTER="$(TEST_FILTER)" \
-	  PYGPI_PYTHON_BIN=$(abspath $(VENV))/bin/python; \
+	  PYGPI_PYTHON_BIN=$(abspath $(VENV))/bin/python \
+	  $(JOB_THREADS); \
 	export GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)"; \
 	cd $(TEST_DIR)/$*; \
 	status=0; \
 	timeout --kill-after=10 $$(( $(TEST_TIMEOUT) * $(or $(TIMEOUT_SCALE_$*),1) )) \
 	  $(call sim_cocotb,$(call test_top,$*),$(call test_sources,$*),$(SEED),$(call test_start,$*)) \
 	  > sim.log 2>&1 || status=$$?; \
-	echo $$status > status
+	echo $$status > status; \
+	$(call job_seconds,seconds)
 
 # ----------------------------------------------------------------------------
 # Elaboration check

@@ -24,7 +24,9 @@ COVERAGE_OPTIMIZE  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # only once. It is used where installed and changes only the build time.
 COVERAGE_CCACHE    := $(if $(shell command -v ccache),OBJCACHE=ccache)
 
-COVERAGE_VERILATOR := verilator --cc --exe --vpi --prefix Vtop -o Vtop --verilate-jobs $(JOBS) \
+# Verilation runs in one thread, so that a model build is one job until its
+# compile, whose make takes further slots from the job server
+COVERAGE_VERILATOR := verilator --cc --exe --vpi --prefix Vtop -o Vtop --verilate-jobs 1 \
   --assert --coverage-line --coverage-user --x-assign unique --x-initial unique \
   --timescale $(SIM_TIMESCALE) -Wno-fatal -Wno-lint -Wno-style
 
@@ -48,8 +50,11 @@ coverage_start  = $(if $(filter random,$(or $(START),$(START_$(1)))),+verilator+
 
 COVERAGE_MODELS := $(sort $(foreach name,$(TEST_NAMES),$(call coverage_model,$(name))))
 
-# The large build takes longest to compile, so it starts first
-COVERAGE_ORDER := $(foreach build,large small unit,$(foreach name,$(TEST_NAMES),$(if $(filter $(build),$(call test_build,$(name))),$(name))))
+# The models start first, the large build first because it takes longest to
+# compile, and the runs follow in the order of the tests
+COVERAGE_MODEL_ORDER   := $(foreach build,large small unit,$(foreach name,$(COVERAGE_MODELS),$(if $(filter $(build),$(call test_build,$(name))),$(name))))
+COVERAGE_MODEL_TARGETS := $(addprefix coverage-model-,$(COVERAGE_MODEL_ORDER))
+COVERAGE_RUN_TARGETS   := $(addprefix coverage-run-,$(TEST_ORDER))
 
 .PHONY: coverage
 .PHONY: $(addprefix coverage-model-,$(COVERAGE_MODELS)) $(addprefix coverage-run-,$(TEST_NAMES))
@@ -58,14 +63,20 @@ COVERAGE_ORDER := $(foreach build,large small unit,$(foreach name,$(TEST_NAMES),
 # Summary
 # ----------------------------------------------------------------------------
 # Failed tests and a low figure both fail the target, but the coverage report
-# is still written first.
+# is still written first. The summary sets status in the recipe that runs it.
+coverage_clean = rm -rf $(COVERAGE_DIR)
+
+coverage_summary = \
+  $(PYTHON) dv/tests/results.py --dir $(COVERAGE_DIR) $(TEST_NAMES) || status=1; \
+  $(COVERAGE_REPORT) --dir $(COVERAGE_DIR) --root $(CURDIR) --exclusions $(COVERAGE_EXCLUSIONS) \
+    --minimum $(COVERAGE_MIN) $(TEST_NAMES) || status=1
+
 coverage: $(VENV_STAMP)
-	rm -rf $(COVERAGE_DIR)
-	$(if $(TEST_NAMES),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j$(JOBS) $(addprefix coverage-run-,$(COVERAGE_ORDER)) || true)
+	$(coverage_clean)
+	$(if $(TEST_NAMES),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(jobs_flag) \
+	  $(COVERAGE_MODEL_TARGETS) $(COVERAGE_RUN_TARGETS) || true)
 	status=0; \
-	$(PYTHON) dv/tests/results.py --dir $(COVERAGE_DIR) $(TEST_NAMES) || status=1; \
-	$(COVERAGE_REPORT) --dir $(COVERAGE_DIR) --root $(CURDIR) --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --minimum $(COVERAGE_MIN) $(TEST_NAMES) || status=1; \
+	$(coverage_summary); \
 	exit $$status
 
 # ----------------------------------------------------------------------------
@@ -76,7 +87,8 @@ $(addprefix coverage-model-,$(COVERAGE_MODELS)): coverage-model-%: $(VENV_STAMP)
 	@rm -rf $(COVERAGE_DIR)/model_$*
 	@mkdir -p $(COVERAGE_DIR)/model_$*
 	@echo "build $*"
-	@export PATH="$(abspath $(VENV))/bin:$$PATH" CCACHE_DIR=$(abspath $(BUILD_DIR))/ccache; \
+	@start=$$(date +%s); \
+	export PATH="$(abspath $(VENV))/bin:$$PATH" CCACHE_DIR=$(abspath $(BUILD_DIR))/ccache; \
 	cd $(COVERAGE_DIR)/model_$*; \
 	library="$$(cocotb-config --lib-dir)"; \
 	status=0; \
@@ -86,7 +98,8 @@ $(addprefix coverage-model-,$(COVERAGE_MODELS)): coverage-model-%: $(VENV_STAMP)
 	  timeout $(COVERAGE_TIMEOUT) $(MAKE) --no-print-directory -C obj -f Vtop.mk $(COVERAGE_OPTIMIZE) $(COVERAGE_CCACHE); } \
 	  > build.log 2>&1 || status=$$?; \
 	rm -f obj/*.o obj/*.gch; \
-	echo $$status > status
+	echo $$status > status; \
+	$(call job_seconds,seconds)
 
 # ----------------------------------------------------------------------------
 # Runs
@@ -96,8 +109,9 @@ $(foreach name,$(TEST_NAMES),$(eval coverage-run-$(name): coverage-model-$(call 
 $(addprefix coverage-run-,$(TEST_NAMES)): coverage-run-%:
 	@rm -rf $(COVERAGE_DIR)/$*
 	@mkdir -p $(COVERAGE_DIR)/$*
-	@echo "run $*"
-	@model=$(abspath $(COVERAGE_DIR)/model_$(call coverage_model,$*)); \
+	@echo "coverage run $*"
+	@start=$$(date +%s); \
+	model=$(abspath $(COVERAGE_DIR)/model_$(call coverage_model,$*)); \
 	if [ "$$(cat $$model/status)" != 0 ]; then \
 	  echo "model failed to build, see $$model/build.log" > $(COVERAGE_DIR)/$*/sim.log; \
 	  cp $$model/status $(COVERAGE_DIR)/$*/status; \
@@ -110,10 +124,12 @@ $(addprefix coverage-run-,$(TEST_NAMES)): coverage-run-%:
 	  COCOTB_RESULTS_FILE=results.xml \
 	  COCOTB_RANDOM_SEED=$(SEED) \
 	  COCOTB_TRUST_INERTIAL_WRITES=1 \
-	  PYGPI_PYTHON_BIN=$(abspath $(VENV))/bin/python; \
+	  PYGPI_PYTHON_BIN=$(abspath $(VENV))/bin/python \
+	  $(JOB_THREADS); \
 	export GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)"; \
 	cd $(COVERAGE_DIR)/$*; \
 	status=0; \
 	timeout --kill-after=10 $$(( $(TEST_TIMEOUT) * $(or $(TIMEOUT_SCALE_$*),1) )) $$model/obj/Vtop $(call coverage_start,$*) \
 	  > sim.log 2>&1 || status=$$?; \
-	echo $$status > status
+	echo $$status > status; \
+	$(call job_seconds,seconds)

@@ -44,29 +44,41 @@ FORMAL_RUNS := \
   vmd_spread_prod-column_3 \
   vmd_spread_prod-cover
 
+# A run with a larger time limit starts first. SymbiYosys takes a slot of the
+# job server for each solver process beyond the first, such as the induction
+# beside the base case of a proof.
+FORMAL_TARGETS = $(addprefix formal-,$(call long_first,$(FORMAL_RUNS),FORMAL_TIMEOUT_SCALE_))
+
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 
 # Only an exit status of zero is a pass. A failed, undecided or timed-out
-# proof, or one that never wrote its status, fails the target.
+# proof, or one that never wrote its status, fails the target. The summary
+# sets status in the recipe that runs it.
+formal_clean = rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+
+formal_summary = \
+  for run in $(FORMAL_RUNS); do \
+    result=$$(cat $(FORMAL_DIR)/$$run.result 2>/dev/null || echo MISSING); \
+    printf '%-28s %s\n' $$run "$$result"; \
+    [ "$$result" = PASS ] || status=1; \
+  done
+
 formal:
-	rm -rf $(FORMAL_DIR)
-	mkdir -p $(FORMAL_DIR)
-	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_RUNS)) || true
-	@failed=0; \
-	for run in $(FORMAL_RUNS); do \
-	  result=$$(cat $(FORMAL_DIR)/$$run.result 2>/dev/null || echo MISSING); \
-	  printf '%-28s %s\n' $$run "$$result"; \
-	  [ "$$result" = PASS ] || failed=1; \
-	done; \
-	exit $$failed
+	$(formal_clean)
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k \
+	  $(if $(filter --jobserver-auth=%,$(MAKEFLAGS)),,-j$(FORMAL_JOBS)) $(FORMAL_TARGETS) || true
+	@status=0; \
+	$(formal_summary); \
+	exit $$status
 
 $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 	@echo "prove $*"
-	@out=$(abspath $(FORMAL_DIR)); \
+	@start=$$(date +%s); \
+	out=$(abspath $(FORMAL_DIR)); \
 	job=$(word 1,$(subst -, ,$*)); \
 	task=$(word 2,$(subst -, ,$*)); \
 	status=0; \
-	cd formal && timeout --kill-after=10 $(FORMAL_TIMEOUT) \
+	cd formal && timeout --kill-after=10 $$(( $(FORMAL_TIMEOUT) * $(or $(FORMAL_TIMEOUT_SCALE_$*),1) )) \
 	  sby -f -d $$out/$* $$job.sby $$task > $$out/$*.log 2>&1 || status=$$?; \
 	case $$status in \
 	  0) result=PASS ;; \
@@ -75,4 +87,5 @@ $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 	  8 | 124 | 137) result=TIMEOUT ;; \
 	  *) result="ERROR ($$status)" ;; \
 	esac; \
-	echo "$$result" > $$out/$*.result
+	echo "$$result" > $$out/$*.result; \
+	$(call job_seconds,$$out/$*.seconds)

@@ -14,10 +14,14 @@ follow moves the line number of a row whose text now stands on another line
        of its file. Where the text stands several times, the row keeps its
        rank among them at --base. A row whose text is gone stays as it is and
        fails.
-run    applies each row to a copy of the tree and runs the row's test on it.
-       A row that verdicts.tsv marks equivalent or waived is not run.
-prove  runs the equivalence job that verdicts.tsv names for each row marked
+test   applies one row to a copy of the tree and runs the row's test on it.
+prove  runs the equivalence job that verdicts.tsv names for one row marked
        equivalent, with the original tree as gold and the mutant as gate.
+report sums up the results of test and prove for every row. A row that
+       verdicts.tsv marks equivalent or waived has no test run.
+
+test and prove write the result of a row to result in its folder, one job a
+row, so that make runs them under its job limit.
 """
 
 import argparse
@@ -25,10 +29,10 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -39,7 +43,6 @@ FIELDS = ["id", "kind", "file", "line", "old", "new", "test"]
 ACCOUNTED = ("equivalent", "waived")
 MAX_WAIVED = 2
 TIMEOUT_STATUSES = ("124", "137")
-PROOF_TIMEOUT = 1800
 
 # Unit files, by kind, with the test that is meant to catch a fault there
 CONTROL = {
@@ -281,9 +284,9 @@ def stopped_in_test(log):
 
 
 # Only a failed test case kills. A build error or a wall-clock time-out does
-# not, while the testbench's own cycle watchdog fails its test case.
-def run_one(row):
-    work = ROOT / "build" / "mutants" / row["id"]
+# not, while the testbench's own cycle watchdog fails its test case. The test
+# runs under the module's own time limit.
+def test_one(row, work, venv):
     shutil.rmtree(work / "test", ignore_errors=True)
     if not copy_tree(work / "tree", row):
         return "line gone"
@@ -293,7 +296,7 @@ def run_one(row):
             "--no-print-directory",
             "test-one",
             f"T={row['test']}",
-            f"VENV={ROOT / 'build' / 'venv'}",
+            f"VENV={venv}",
             f"TEST_DIR={work}/test",
         ],
         cwd=work / "tree",
@@ -313,25 +316,93 @@ def run_one(row):
     return "killed" if status is not None and failed else "survived"
 
 
-def prove_one(row, job, jobs):
-    work = ROOT / "build" / "mutants" / row["id"] / "prove"
+# eqy gets no -j: its make takes slots from the job server it inherits, or
+# runs one partition at a time. On a time-out its whole process group goes,
+# solvers included.
+def prove_one(row, job, work, timeout):
+    work = work / "prove"
     copy_tree(work / "gold")
     if not copy_tree(work / "gate", row):
         return "line gone"
     try:
-        result = subprocess.run(
-            ["eqy", "-f", "-j", str(jobs), "-d", "work", str(EQUIV / f"{job}.eqy")],
+        process = subprocess.Popen(
+            ["eqy", "-f", "-d", "work", str(EQUIV / f"{job}.eqy")],
             cwd=work,
-            capture_output=True,
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
             text=True,
-            timeout=PROOF_TIMEOUT,
+            start_new_session=True,
         )
-    except subprocess.TimeoutExpired:
-        return "timed out"
     except OSError as error:
         return f"not run ({error.strerror})"
-    (work / "eqy.log").write_text(result.stdout + result.stderr)
-    return "proved" if result.returncode == 0 else f"not proved (status {result.returncode})"
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        (work / "eqy.log").write_text(output)
+        return "timed out"
+    except BaseException:
+        os.killpg(process.pid, signal.SIGKILL)
+        raise
+    (work / "eqy.log").write_text(output)
+    return "proved" if process.returncode == 0 else f"not proved (status {process.returncode})"
+
+
+def row_of(ident):
+    rows = [r for r in read_table() if r["id"] == ident]
+    if not rows:
+        sys.exit(f"{TABLE.name}: no row {ident}")
+    return rows[0]
+
+
+def record(work, result):
+    (work / "result").write_text(result + "\n")
+    return 0
+
+
+def test(args):
+    work = args.work.resolve() / args.id
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    return record(work, test_one(row_of(args.id), work, args.venv.resolve()))
+
+
+def prove(args):
+    verdict = read_verdicts().get(args.id, {})
+    if verdict.get("verdict") != "equivalent":
+        sys.exit(f"{VERDICTS.name}: {args.id} is not marked equivalent")
+    work = args.work.resolve() / args.id
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    return record(work, prove_one(row_of(args.id), verdict["detail"], work, args.timeout))
+
+
+# A row passes when its test kills it, when it is marked equivalent and its
+# proof passes, or when it is waived and no more than MAX_WAIVED rows are.
+def report(args):
+    verdicts = read_verdicts()
+    waived = sum(1 for v in verdicts.values() if v["verdict"] == "waived")
+    lines = []
+    passed = 0
+    rows = read_table()
+    for row in rows:
+        verdict = verdicts.get(row["id"], {})
+        path = args.work / row["id"] / "result"
+        result = path.read_text().strip() if path.is_file() else "not run"
+        if verdict.get("verdict") == "equivalent":
+            result = f"equivalent, {verdict['detail']} {result}"
+            good = result.endswith(" proved")
+        elif verdict.get("verdict") == "waived":
+            result = f"waived ({verdict['detail']})"
+            good = waived <= MAX_WAIVED
+        else:
+            good = result == "killed"
+        passed += good
+        lines.append(f"{row['id']} {row['kind']:8} {row['test']:16} {result}")
+    if waived > MAX_WAIVED:
+        lines.append(f"{waived} rows waived, more than {MAX_WAIVED}, so none counts")
+    return summary(lines, passed, len(rows))
 
 
 def summary(lines, passed, total):
@@ -339,38 +410,6 @@ def summary(lines, passed, total):
         print(line)
     print(f"{passed} passed, {total - passed} failed")
     return 0 if passed == total else 1
-
-
-def run(args):
-    verdicts = read_verdicts()
-    waived = sum(1 for v in verdicts.values() if v["verdict"] == "waived")
-    accepted = ACCOUNTED if waived <= MAX_WAIVED else ("equivalent",)
-    rows = [r for r in read_table() if not args.ids or r["id"] in args.ids]
-    skipped = [r for r in rows if verdicts.get(r["id"], {}).get("verdict") in ACCOUNTED]
-    tested = [r for r in rows if r not in skipped]
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(zip((r["id"] for r in tested), pool.map(run_one, tested)))
-    for row in skipped:
-        results[row["id"]] = "{verdict} ({detail})".format(**verdicts[row["id"]])
-    lines = [f"{r['id']} {r['kind']:8} {r['test']:16} {results[r['id']]}" for r in rows]
-    if waived > MAX_WAIVED:
-        lines.append(f"{waived} rows waived, more than {MAX_WAIVED}, so none counts")
-    passed = sum(
-        1 for r in rows if results[r["id"]] == "killed" or verdicts.get(r["id"], {}).get("verdict") in accepted
-    )
-    return summary(lines, passed, len(rows))
-
-
-def prove(args):
-    verdicts = read_verdicts()
-    rows = [
-        r
-        for r in read_table()
-        if verdicts.get(r["id"], {}).get("verdict") == "equivalent" and (not args.ids or r["id"] in args.ids)
-    ]
-    results = [prove_one(r, verdicts[r["id"]]["detail"], args.jobs) for r in rows]
-    lines = [f"{r['id']} {verdicts[r['id']]['detail']:24} {result}" for r, result in zip(rows, results)]
-    return summary(lines, results.count("proved"), len(rows))
 
 
 def main():
@@ -383,17 +422,23 @@ def main():
     p_draw.add_argument("--since", default=None)
     p_follow = sub.add_parser("follow")
     p_follow.add_argument("--base", default="HEAD")
-    for name in ("run", "prove"):
-        p_check = sub.add_parser(name)
-        p_check.add_argument("ids", nargs="*")
-        p_check.add_argument("--jobs", type=int, default=os.cpu_count())
+    default_work = ROOT / "build" / "mutants"
+    p_test = sub.add_parser("test")
+    p_test.add_argument("id")
+    p_test.add_argument("--work", type=Path, default=default_work)
+    p_test.add_argument("--venv", type=Path, default=ROOT / "build" / "venv")
+    p_prove = sub.add_parser("prove")
+    p_prove.add_argument("id")
+    p_prove.add_argument("--work", type=Path, default=default_work)
+    p_prove.add_argument("--timeout", type=int, default=900)
+    p_report = sub.add_parser("report")
+    p_report.add_argument("--work", type=Path, default=default_work)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
-    if args.command == "follow":
-        return follow(args)
-    return run(args) if args.command == "run" else prove(args)
+    commands = {"follow": follow, "test": test, "prove": prove, "report": report}
+    return commands[args.command](args)
 
 
 if __name__ == "__main__":

@@ -51,6 +51,7 @@ UTILIZATION_TARGET = 0.85
 GAP_TARGET         = 64
 FORCE_RMS_TARGET   = 1e-4
 ENERGY_TARGET      = 1e-5
+GROUP_TARGET       = 1e-5
 
 BOX_NAMES  = ("BOX_X", "BOX_Y", "BOX_Z")
 TILT_NAMES = ("BOX_BX", "BOX_CX", "BOX_CY")
@@ -575,6 +576,7 @@ class StepInfo:
     placed: list
     npairs: int
     cycles: int = 0
+    group_store: int = None
 
 
 class VmdEnv:
@@ -596,6 +598,9 @@ class VmdEnv:
         self.read_bursts = 0
         self.allowed_writes = []
         self.checked_stores = 0
+        self.checked_groups = 0
+        self.trailers = []
+        self.group_checks = []
 
         self.shadow = image.MemoryImage()
         self.model = SpreadTracingModel(self.shadow, build)
@@ -715,6 +720,9 @@ class VmdEnv:
         await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         self.model.reset()
+        self.checked_stores = 0
+        self.checked_groups = 0
+        self.trailers = []
         self.grid.on_reset()
         self.ring = None
         task = cocotb.start_soon(first_access()) if first_access is not None else None
@@ -813,6 +821,8 @@ class VmdEnv:
         for desc in descriptors:
             if desc.opcode == image.OP_STORE_FORCES:
                 self.allow_store(desc.address)
+            elif desc.opcode == image.OP_STORE_GROUPS:
+                self.allow_writes(desc.address, image.GROUP_BYTES)
         return self.ring.put(descriptors)
 
     async def submit(self, descriptors, model_stop=None):
@@ -867,6 +877,13 @@ class VmdEnv:
     def prepare_store(self, address, atom_count):
         self.ram.write(address, bytes([CANARY]) * scenario.store_size(atom_count))
         self.allow_store(address, atom_count)
+
+    def group_buffer(self):
+        """A canary-filled region for the 192 bytes of a STORE_GROUPS."""
+        address = self.alloc.alloc(image.GROUP_BYTES)
+        self.ram.write(address, bytes([CANARY]) * image.GROUP_BYTES)
+        self.allow_writes(address, image.GROUP_BYTES)
+        return address
 
     # -------------------------------------------------------------------------
     # Waiting
@@ -936,14 +953,89 @@ class VmdEnv:
         assert energy == store.energy, "energy %d, expected %d" % (energy, store.energy)
         assert virial == store.virial, "virial %s, expected %s" % (virial, store.virial)
         assert spare == 0, "trailer bits 511:448 not zero"
+        self.trailers.append((store.run_mark, store.energy_start, energy))
 
     def check_stores(self):
-        """Compare every store the model made since the last call."""
+        """Compare every store the model made since the last call, STORE_GROUPS included."""
         stores = self.model.stores[self.checked_stores:]
         for store in stores:
             self.check_store(store)
         self.checked_stores = len(self.model.stores)
+        self.check_group_stores()
         return stores
+
+    # -------------------------------------------------------------------------
+    # Group sums
+    # -------------------------------------------------------------------------
+    def read_groups(self, address):
+        """The twenty sums at address and the 32 bytes past them, as the block wrote them."""
+        return image.parse_group_bytes(self.ram.read(address, image.GROUP_BYTES))
+
+    def check_group_store(self, result):
+        """One STORE_GROUPS against the model, then the twenty sums against the energy the same runs added.
+
+        The energy is the model's sum of the pair energies of the runs with
+        groups since the last clear and, where those runs are exactly the runs
+        between two checked trailers of one energy epoch with energy set, the
+        difference of those trailers as the block stored them.
+        """
+        label = "STORE_GROUPS at 0x%x" % result.address
+        if result.cause:
+            self.log.info("%s stopped with %s, nothing to compare", label, model.CAUSE_NAMES[result.cause])
+            return None
+        if not result.known:
+            self.log.info("%s follows a run cut by an error, the sums are not predicted", label)
+            return None
+        sums, spare = self.read_groups(result.address)
+        wrong = [s for s in range(image.GROUP_SUMS) if sums[s] != result.sums[s]]
+        assert not wrong, "%s: sum %d (group pair %d, %s) is %d, expected %d; %d sums differ" % (
+            label, wrong[0], wrong[0] // 2, ("Lennard-Jones", "Coulomb")[wrong[0] % 2], sums[wrong[0]],
+            result.sums[wrong[0]], len(wrong))
+        assert spare == bytes(len(spare)), "%s: bytes 160 to 191 not zero" % label
+
+        total = numeric.wrap(sum(sums), 64)
+        assert total == result.energy_added, "%s: the twenty sums add up to %d, the runs added %d" % (
+            label, total, result.energy_added)
+        trailer = self.trailer_energy(result)
+        if trailer is not None:
+            assert total == trailer, "%s: the twenty sums add up to %d, the stored trailers give %d" % (
+                label, total, trailer)
+        self.group_checks.append((result, trailer is not None))
+        return sums
+
+    def trailer_energy(self, result):
+        """Energy the block stored for exactly the runs of a group store, or None where no two trailers
+        bound them."""
+        runs = self.model.runs
+        grouped = [k for k in range(result.run_start, result.run_end) if runs[k].registers.groups]
+        if not grouped or not all(runs[k].registers.energy for k in grouped):
+            return None
+        points = [(mark, start, energy) for mark, start, energy in self.trailers]
+        points += [(start, start, 0) for start in {start for _, start, _ in self.trailers}]
+        for low, epoch, low_energy in points:
+            for high, other, high_energy in points:
+                if other != epoch or high < low:
+                    continue
+                energized = [k for k in range(low, high) if runs[k].registers.energy]
+                if energized == grouped:
+                    return numeric.wrap(high_energy - low_energy, 64)
+        return None
+
+    def check_group_stores(self):
+        """Every STORE_GROUPS the model made since the last call; returns the sums read back."""
+        results = self.model.group_stores[self.checked_groups:]
+        self.checked_groups = len(self.model.group_stores)
+        return [self.check_group_store(result) for result in results]
+
+    async def store_groups(self, clear=True, timeout=20000):
+        """STORE_GROUPS and FENCE, checked against the model; returns the twenty sums read back."""
+        address = self.group_buffer()
+        await self.submit([image.store_groups(address, clear), image.fence(True)])
+        assert self.model.err_cause == 0, "model stopped: %s" % model.CAUSE_NAMES[self.model.err_cause]
+        await self.wait_fence(timeout)
+        self.check_stores()
+        sums, _ = self.read_groups(address)
+        return sums
 
     def read_accumulators(self):
         """Every accumulator row, read by hierarchy from the flop RAMs, as (forces, overflow) by atom.
@@ -976,6 +1068,7 @@ class VmdEnv:
                         "write outside every allowed region at 0x%x" % address)
 
     async def finish(self):
+        self.check_group_stores()
         self.check_write_regions()
         self.grid.finish()
         assert not self.violations, "%d protocol problems, first: %s" % (len(self.violations), self.violations[0])
@@ -990,11 +1083,18 @@ class VmdEnv:
         self.prepare_store(buffers.store, box.count)
         return buffers
 
-    async def step(self, box, table_set, lists, energy=True, virial=True, slots=None, clear=True, check=True):
-        """One whole step: loads, runs, STORE_FORCES and FENCE, checked against the model."""
+    async def step(self, box, table_set, lists, energy=True, virial=True, slots=None, clear=True, check=True,
+                   groups=False, store_groups=False):
+        """One whole step: loads, runs, STORE_FORCES and FENCE, checked against the model.
+
+        groups sets the flag on every run, and store_groups adds a STORE_GROUPS
+        with the same clear behind the STORE_FORCES.
+        """
         buffers = await self.write_inputs(box, table_set, lists, slots)
         await self.set_box(box.box_reg, self.box_tilt(box))
-        descs = scenario.step_descriptors(buffers, box.count, box.ntypes, energy, virial, clear)
+        group_store = self.group_buffer() if store_groups else None
+        descs = scenario.step_descriptors(buffers, box.count, box.ntypes, energy, virial, clear, groups=groups,
+                                          group_store=group_store)
         npairs = sum(n for _, _, n in buffers.lists)
         start = self.cycle
         placed = await self.submit(descs)
@@ -1002,7 +1102,7 @@ class VmdEnv:
         beats = sum(image.beats(2 * (2 * c + n)) for _, c, n in buffers.lists) + 300 + box.count // 2
         nlists = sum(c for _, c, _ in buffers.lists)
         await self.wait_fence(self.step_timeout(npairs, beats, nlists))
-        info = StepInfo(buffers, descs, placed, npairs, self.cycle - start)
+        info = StepInfo(buffers, descs, placed, npairs, self.cycle - start, group_store)
         if check:
             self.check_stores()
             await self.check_registers()
@@ -1066,6 +1166,27 @@ def float_check(box, nlist, table_set, store, log):
              rms, FORCE_RMS_TARGET, energy, ref.energy, energy_error, ENERGY_TARGET)
     assert rms < FORCE_RMS_TARGET, "force rms error %.2e" % rms
     assert energy_error < ENERGY_TARGET, "energy error %.2e" % energy_error
+
+
+def group_float_check(box, nlist, table_set, sums, log, label="group sums", floor2=0):
+    """Each group pair's two sums against float64, over the sum of the magnitudes of its pair energies."""
+    i, j, c = nlist.flatten()
+    ref = reference.evaluate(box, i, j, c, reference.Physics(beta=table_set.kernels.beta), scenario.DEFAULT_CUTOFF2,
+                             floor2)
+    worst = 0.0
+    for p in range(numeric.GROUP_PAIRS):
+        for term, name in enumerate(("Lennard-Jones", "Coulomb")):
+            value = sums[image.group_sum_index(p, term)] * 2.0 ** -32
+            scale = ref.group_magnitude[p, term]
+            if scale == 0.0:
+                assert value == 0.0, "%s: group pair %d %s sum %g with no pair energy" % (label, p, name, value)
+                continue
+            error = abs(value - ref.group_energy[p, term]) / scale
+            assert error < GROUP_TARGET, "%s: group pair %d %s sum %.6f, float64 %.6f, error %.2e of %.3f" % (
+                label, p, name, value, ref.group_energy[p, term], error, scale)
+            worst = max(worst, error)
+    log.info("%s: worst group sum error %.2e of the summed magnitudes (target %.0e)", label, worst, GROUP_TARGET)
+    return worst
 
 
 def report_targets(env, label, counters):
@@ -1140,9 +1261,10 @@ def build_list(address, capacity, cells, excl=None, extra=0):
     return image.Descriptor(word)
 
 
-def run_built(energy=True, virial=True, extra=0):
+def run_built(energy=True, virial=True, extra=0, groups=False):
     """RUN_PAIRS of the built list."""
-    return image.descriptor(image.OP_RUN_PAIRS, energy=energy, virial=virial, extra=(1 << BUILT_FLAG_BIT) | extra)
+    return image.descriptor(image.OP_RUN_PAIRS, energy=energy, virial=virial, extra=(1 << BUILT_FLAG_BIT) | extra,
+                            groups=groups)
 
 
 def cutoff2_register(cutoff_nm):
@@ -1247,7 +1369,9 @@ def remap_system(system, order):
         return out
 
     molecules = [[copies[a][0] for a in mol if a in copies] for mol in system.molecules]
+    groups = None if system.groups is None else np.asarray(system.groups)[order]
     return replace(system, frac=system.frac[order], types=system.types[order], charges=system.charges[order],
+                   groups=groups,
                    molecules=[m for m in molecules if m], excluded=remap(system.excluded),
                    scaled14=remap(system.scaled14))
 
@@ -1353,7 +1477,8 @@ def write_build_inputs(env, layout, capacity, excl=True, rows=None, table_set=No
         buffers.atoms = buffers.step.atoms
         env.prepare_store(buffers.step.store, system.count)
     else:
-        buffers.atoms = scenario.write_atoms(env.memory, env.alloc, system.frac, system.types, system.charges)
+        buffers.atoms = scenario.write_atoms(env.memory, env.alloc, system.frac, system.types, system.charges,
+                                             system.groups)
     table = layout.table_image()
     buffers.cells = env.alloc.alloc(len(table))
     env.memory.write(buffers.cells, table)

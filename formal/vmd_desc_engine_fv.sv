@@ -64,6 +64,7 @@ module vmd_desc_engine_fv (
     store_busy,
     scatter_idle,
     reduce_busy,
+    groups_busy,
     spr_job_ready,
     spr_done,
     spr_idle
@@ -144,6 +145,7 @@ module vmd_desc_engine_fv (
   input logic store_busy;
   input logic scatter_idle;
   input logic reduce_busy;
+  input logic groups_busy;
   input logic spr_job_ready;
   input logic spr_done;
   input logic spr_idle;
@@ -217,6 +219,9 @@ module vmd_desc_engine_fv (
   logic                      store_clear;
   logic                      reduce_collect;
   logic                      reduce_clear;
+  logic                      groups_start;
+  logic                      groups_clear;
+  logic                      groups_abort;
   logic                      spr_job_valid;
   logic [        ATOM_W-1:0] spr_job_first;
   logic [    ATOM_CNT_W-1:0] spr_job_count;
@@ -362,7 +367,11 @@ module vmd_desc_engine_fv (
       .scatter_idle     (scatter_idle),
       .reduce_collect   (reduce_collect),
       .reduce_clear     (reduce_clear),
-      .reduce_busy      (reduce_busy)
+      .reduce_busy      (reduce_busy),
+      .groups_start     (groups_start),
+      .groups_clear     (groups_clear),
+      .groups_abort     (groups_abort),
+      .groups_busy      (groups_busy)
   );
 
   // ==========================================================================
@@ -405,6 +414,12 @@ module vmd_desc_engine_fv (
   // The import starts from global idle
   always_comb begin
     if (!init_reg) assert (!import_active || was_active_reg || was_idle_reg);
+  end
+
+  // A group read-out starts with no run in flight or asked for, so no pair
+  // is added to the group sums while they are read
+  always_comb begin
+    if (!init_reg) assert (!groups_start || (u_dut.inflight == 2'b00 && !run_valid));
   end
 
   // ==========================================================================

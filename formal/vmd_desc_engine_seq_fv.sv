@@ -35,6 +35,7 @@ module vmd_desc_engine_seq_fv (
     sched_idle,
     scatter_idle,
     reduce_busy,
+    groups_busy,
     dma_idle,
     dma_wr_idle,
     imp_idle,
@@ -97,6 +98,7 @@ module vmd_desc_engine_seq_fv (
   input logic sched_idle;
   input logic scatter_idle;
   input logic reduce_busy;
+  input logic groups_busy;
   input logic dma_idle;
   input logic dma_wr_idle;
   input logic imp_idle;
@@ -191,6 +193,7 @@ module vmd_desc_engine_seq_fv (
       .sched_idle       (sched_idle),
       .scatter_idle     (scatter_idle),
       .reduce_busy      (reduce_busy),
+      .groups_busy      (groups_busy),
       .dma_idle         (dma_idle),
       .dma_wr_idle      (dma_wr_idle),
       .imp_idle         (imp_idle),

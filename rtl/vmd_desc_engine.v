@@ -137,7 +137,11 @@ module vmd_desc_engine (
     scatter_idle,
     reduce_collect,
     reduce_clear,
-    reduce_busy
+    reduce_busy,
+    groups_start,
+    groups_clear,
+    groups_abort,
+    groups_busy
 );
 
   // Pipelines and banks do not shape the engine. They are kept so that every
@@ -312,6 +316,10 @@ module vmd_desc_engine (
   output wire reduce_collect;
   output wire reduce_clear;
   input wire reduce_busy;
+  output wire groups_start;
+  output wire groups_clear;
+  output wire groups_abort;
+  input wire groups_busy;
 
   // ==========================================================================
   // Declarations
@@ -478,6 +486,7 @@ module vmd_desc_engine (
       .sched_idle       (sched_idle),
       .scatter_idle     (scatter_idle),
       .reduce_busy      (reduce_busy),
+      .groups_busy      (groups_busy),
       .dma_idle         (dma_idle),
       .dma_wr_idle      (dma_wr_idle),
       .imp_idle         (imp_idle),
@@ -656,7 +665,11 @@ module vmd_desc_engine (
       .built_addr      (built_addr),
       .built_nlists    (list_nlists),
       .built_npairs    (list_npairs),
-      .built_beats     (built_beats)
+      .built_beats     (built_beats),
+      .groups_start    (groups_start),
+      .groups_clear    (groups_clear),
+      .groups_abort    (groups_abort),
+      .groups_busy     (groups_busy)
   );
 
   // ==========================================================================

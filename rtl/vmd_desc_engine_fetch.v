@@ -365,8 +365,9 @@ module vmd_desc_engine_fetch (
       wire is_import = (opcode == OP_IMPORT_FORCES);
       wire is_build = (opcode == OP_BUILD_LIST);
       wire is_spread = (opcode == OP_SPREAD_CHARGES);
+      wire is_groups = (opcode == OP_STORE_GROUPS);
       wire known = is_atoms || is_table || is_types || is_run || is_store || is_fence ||
-          is_export || is_import || is_build || is_spread;
+          is_export || is_import || is_build || is_spread || is_groups;
 
       // A run of the built list names no list of its own
       wire built_fields = is_run && option && ((|count) || (|addr) || (|npairs));
@@ -382,7 +383,7 @@ module vmd_desc_engine_fetch (
           (desc[DESC_GROUPS_BIT] && !is_run) ||
           ((|cell_hi) && !is_build) ||
           (desc[DESC_IRQ_BIT] && !is_fence) ||
-          (desc[DESC_CLEAR_BIT] && !(is_store || is_export)) ||
+          (desc[DESC_CLEAR_BIT] && !(is_store || is_export || is_groups)) ||
           ((desc[DESC_ENERGY_BIT] || desc[DESC_VIRIAL_BIT]) && !is_run) ||
           ((|arg) && !(is_table || is_types)) ||
           ((|count) && !(is_atoms || is_run || is_export || is_import || is_build || is_spread)) ||

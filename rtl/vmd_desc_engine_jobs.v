@@ -77,7 +77,11 @@ module vmd_desc_engine_jobs (
     built_addr,
     built_nlists,
     built_npairs,
-    built_beats
+    built_beats,
+    groups_start,
+    groups_clear,
+    groups_abort,
+    groups_busy
 );
 
   `include "vmd_defs.vh"
@@ -97,7 +101,16 @@ module vmd_desc_engine_jobs (
   localparam [KIND_W-1:0] KIND_EXPORT = OP_EXPORT_FORCES[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_IMPORT = OP_IMPORT_FORCES[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_BUILD = OP_BUILD_LIST[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_GROUPS = OP_STORE_GROUPS[KIND_W-1:0];
   localparam WORDS_W = DESC_COUNT_W + 2;
+
+  // The scheduler reports idle once PIPE_LAT has passed since its last
+  // issue, so only a group path longer than the force path waits on top.
+  localparam GROUP_PATH_LAT = (GROUP_LAT > PIPE_LAT) ? GROUP_LAT : PIPE_LAT;
+  localparam GROUP_WAIT = GROUP_PATH_LAT - PIPE_LAT;
+  localparam WAIT_W = 6;
+  localparam [WAIT_W-1:0] GROUP_WAIT_LOAD = GROUP_WAIT;
+  localparam [JOB_BEATS_W-1:0] GROUP_JOB_BEATS = GROUP_BEATS;
 
   localparam JS_IDLE = 3'd0;
   localparam JS_LOAD_REQ = 3'd1;
@@ -197,6 +210,11 @@ module vmd_desc_engine_jobs (
   output wire [DESC_NPAIRS_W-1:0] built_npairs;
   output wire [JOB_BEATS_W-1:0] built_beats;
 
+  output wire groups_start;
+  output wire groups_clear;
+  output wire groups_abort;
+  input wire groups_busy;
+
   // ==========================================================================
   // Declarations
   // ==========================================================================
@@ -230,6 +248,13 @@ module vmd_desc_engine_jobs (
   reg store_start_reg;
   reg collect_reg;
   reg reduce_clear_reg;
+
+  // Group read-out
+  reg groups_job_reg;
+  reg [WAIT_W-1:0] group_wait_reg;
+  reg groups_start_reg;
+  reg groups_clear_reg;
+  reg groups_abort_reg;
 
   // Import job
   reg imp_start_reg;
@@ -268,8 +293,10 @@ module vmd_desc_engine_jobs (
 
   // The sequence holds while draining, and the drain end drops the job. An
   // import is done once its last add has left the scatter unit.
+  wire readout_busy = groups_job_reg ? groups_busy : store_busy;
+
   assign job_done = !drain && ((jstate_reg == JS_LOAD_WAIT && load_done_reg) ||
-      (jstate_reg == JS_STORE_WAIT && store_done_reg && !store_busy) ||
+      (jstate_reg == JS_STORE_WAIT && store_done_reg && !readout_busy) ||
       (jstate_reg == JS_IMPORT && imp_done_reg && scatter_idle) ||
       (jstate_reg == JS_BUILD && build_step_reg == BS_DONE));
 
@@ -301,6 +328,11 @@ module vmd_desc_engine_jobs (
       store_start_reg   <= 1'b0;
       collect_reg       <= 1'b0;
       reduce_clear_reg  <= 1'b0;
+      groups_job_reg    <= 1'b0;
+      group_wait_reg    <= {WAIT_W{1'b0}};
+      groups_start_reg  <= 1'b0;
+      groups_clear_reg  <= 1'b0;
+      groups_abort_reg  <= 1'b0;
       imp_start_reg     <= 1'b0;
       imp_done_reg      <= 1'b0;
       lb_start_reg      <= 1'b0;
@@ -315,9 +347,12 @@ module vmd_desc_engine_jobs (
       collect_reg <= 1'b0;
       imp_start_reg <= 1'b0;
       lb_start_reg <= 1'b0;
+      groups_start_reg <= 1'b0;
       reduce_clear_reg <= clear_all ||
           (job_done && jstate_reg == JS_STORE_WAIT && store_clear_reg && store_trailer_reg);
+      groups_abort_reg <= clear_all;
       guard_reg <= (guard_reg != {GUARD_W{1'b0}}) ? guard_reg - 1'b1 : guard_reg;
+      group_wait_reg <= (group_wait_reg != {WAIT_W{1'b0}}) ? group_wait_reg - 1'b1 : group_wait_reg;
 
       // Load completion, also while draining
       if (load_active_reg) begin
@@ -375,6 +410,20 @@ module vmd_desc_engine_jobs (
         collect_reg <= 1'b1;
         guard_reg <= 2'd2;
         store_done_reg <= 1'b0;
+        groups_job_reg <= 1'b0;
+        jstate_reg <= JS_COLLECT;
+      end
+
+      // The group sums go out through the store write job, from the
+      // reduction unit instead of the scatter unit
+      if (start && head_kind == KIND_GROUPS) begin
+        store_addr_reg <= head_addr;
+        store_beats_reg <= GROUP_JOB_BEATS;
+        groups_clear_reg <= head_clear;
+        group_wait_reg <= GROUP_WAIT_LOAD;
+        guard_reg <= {GUARD_W{1'b0}};
+        store_done_reg <= 1'b0;
+        groups_job_reg <= 1'b1;
         jstate_reg <= JS_COLLECT;
       end
 
@@ -391,6 +440,7 @@ module vmd_desc_engine_jobs (
         };
         guard_reg <= {GUARD_W{1'b0}};
         store_done_reg <= 1'b0;
+        groups_job_reg <= 1'b0;
         jstate_reg <= JS_COLLECT;
       end
 
@@ -464,7 +514,13 @@ module vmd_desc_engine_jobs (
           end
 
           JS_COLLECT: begin
-            if (guard_reg == {GUARD_W{1'b0}} && !reduce_busy) begin
+            if (groups_job_reg) begin
+              if (group_wait_reg == {WAIT_W{1'b0}}) begin
+                groups_start_reg <= 1'b1;
+                store_valid_reg  <= 1'b1;
+                jstate_reg       <= JS_STORE_REQ;
+              end
+            end else if (guard_reg == {GUARD_W{1'b0}} && !reduce_busy) begin
               store_start_reg <= 1'b1;
               store_valid_reg <= 1'b1;
               jstate_reg      <= JS_STORE_REQ;
@@ -522,6 +578,11 @@ module vmd_desc_engine_jobs (
   assign store_trailer = store_trailer_reg;
   assign reduce_collect = collect_reg;
   assign reduce_clear = reduce_clear_reg;
+
+  // Like the other starts, a start met by an abort's drain is dropped
+  assign groups_start = groups_start_reg && !drain;
+  assign groups_clear = groups_clear_reg;
+  assign groups_abort = groups_abort_reg;
 
   // An abort in the cycle the import is taken must not start the unit
   assign imp_start = imp_start_reg && !drain;

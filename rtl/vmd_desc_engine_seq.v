@@ -35,6 +35,7 @@ module vmd_desc_engine_seq (
     sched_idle,
     scatter_idle,
     reduce_busy,
+    groups_busy,
     dma_idle,
     dma_wr_idle,
     imp_idle,
@@ -193,6 +194,7 @@ module vmd_desc_engine_seq (
   input wire sched_idle;
   input wire scatter_idle;
   input wire reduce_busy;
+  input wire groups_busy;
   input wire dma_idle;
   input wire dma_wr_idle;
   input wire imp_idle;
@@ -342,7 +344,7 @@ module vmd_desc_engine_seq (
 
   // Everything earlier has finished its effect and every write is answered
   wire global_idle = !(|inflight) && stream_idle && sched_idle && scatter_idle &&
-      !reduce_busy && dma_wr_idle && imp_idle && lb_idle;
+      !reduce_busy && !groups_busy && dma_wr_idle && imp_idle && lb_idle;
   // The unit holds a job from the cycle after its hand-over, and its idle
   // follows at once. A done pulse is counted before a FENCE may read the
   // count.
@@ -351,9 +353,10 @@ module vmd_desc_engine_seq (
       !spread_quiet;
 
   // A spread taken before the stop is sent in full, so every drain waits
-  // for it
+  // for it. A group read-out always reads every sum, and the DMA drops its
+  // beats while draining.
   wire drain_done = dma_idle && stream_idle && sched_idle && scatter_idle && !reduce_busy &&
-      imp_idle && lb_idle && spread_quiet && (drain_age_reg >= DRAIN_MIN);
+      !groups_busy && imp_idle && lb_idle && spread_quiet && (drain_age_reg >= DRAIN_MIN);
   wire run_may_start = head_is_run && (list_offset != {QCNT_W{1'b0}}) &&
       (prev_run_reg || global_idle) && !inflight[start_tag] && !tag_busy[start_tag];
   wire start_fire = run_valid_reg && run_ready && !drain_reg;

@@ -464,7 +464,12 @@ bind vmd_desc_engine vmd_desc_engine_chk u_vmd_desc_engine_chk (
     .lb_drain         (lb_drain),
     .lb_done          (lb_done),
     .lb_err_valid     (lb_err_valid),
-    .lb_idle          (lb_idle)
+    .lb_idle          (lb_idle),
+    .groups_start     (groups_start),
+    .groups_clear     (groups_clear),
+    .groups_abort     (groups_abort),
+    .groups_busy      (groups_busy),
+    .groups_job       (u_jobs.groups_job_reg)
 );
 
 bind vmd_desc_engine_fetch vmd_desc_engine_fetch_chk u_vmd_desc_engine_fetch_chk (

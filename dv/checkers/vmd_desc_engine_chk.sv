@@ -108,7 +108,12 @@ module vmd_desc_engine_chk (
     input logic         lb_drain,
     input logic         lb_done,
     input logic         lb_err_valid,
-    input logic         lb_idle
+    input logic         lb_idle,
+    input logic         groups_start,
+    input logic         groups_clear,
+    input logic         groups_abort,
+    input logic         groups_busy,
+    input logic         groups_job
 );
 
   localparam [2:0] CLIENT_LIST = 3'd1;
@@ -161,7 +166,8 @@ module vmd_desc_engine_chk (
       !dfetch_req_valid && !list_req_valid && !aload_req_valid && !tload_req_valid &&
       !yload_req_valid && !store_req_valid && !run_valid && !drain && !sweep_start &&
       !store_start && !reduce_collect && !reduce_clear && !err_set && !err_clear &&
-      !irq_fence_set && !irq_abort_set && !imp_start && !lb_start);
+      !irq_fence_set && !irq_abort_set && !imp_start && !lb_start && !groups_start &&
+      !groups_abort);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -189,6 +195,9 @@ module vmd_desc_engine_chk (
         import_active,
         reduce_collect,
         reduce_clear,
+        groups_start,
+        groups_clear,
+        groups_abort,
         err_set,
         err_clear,
         irq_fence_set,
@@ -245,7 +254,7 @@ module vmd_desc_engine_chk (
   assert property ($fell(
       drain
   ) |-> $past(
-      dma_idle && stream_idle && sched_idle && scatter_idle && !reduce_busy
+      dma_idle && stream_idle && sched_idle && scatter_idle && !reduce_busy && !groups_busy
   ));
 
   // Job shapes
@@ -264,9 +273,12 @@ module vmd_desc_engine_chk (
   a_ntypes :
   assert property (yload_req_valid |-> yload_req_ntypes inside {[1 : 64]});
   a_store_beats :
-  assert property (store_req_valid |->
+  assert property (store_req_valid && !groups_job |->
       store_req_beats == ((store_count + 24'd1) >> 1) + 24'(store_trailer) &&
       store_req_addr[5:0] == 0);
+  a_groups_beats :
+  assert property (store_req_valid && groups_job |->
+      store_req_beats == 24'd3 && store_req_addr[5:0] == 0);
   a_one_load :
   assert property ($onehot0({aload_req_valid, tload_req_valid, yload_req_valid, store_req_valid}));
 
@@ -370,6 +382,24 @@ module vmd_desc_engine_chk (
   assert property ($rose(loaded[2]) |-> $past(lb_done, 3));
   a_list_counts :
   assert property ($changed({list_nlists, list_npairs}) && $past(rst_n) |-> $past(lb_done));
+
+  // Group read-out: one pulse from global idle with its write job, no pair
+  // in flight anywhere, and no run or other job until the read-out is done
+  a_groups_pulse :
+  assert property (groups_start |=> !groups_start);
+  a_groups_from_idle :
+  assert property (groups_start |-> groups_job && !groups_busy && inflight == 2'b00 &&
+      stream_idle && sched_idle && scatter_idle && !reduce_busy && imp_idle && lb_idle &&
+      !run_valid && !drain);
+  a_groups_with_job :
+  assert property (groups_start |-> store_req_valid && !store_start && !reduce_collect);
+  a_groups_no_run :
+  assert property (groups_busy |-> inflight == 2'b00 && !run_valid && !store_start &&
+      !reduce_collect && !imp_start && !lb_start);
+  a_groups_abort :
+  assert property (groups_abort |-> err_clear && reduce_clear && !drain && !groups_busy);
+  a_groups_abort_pulse :
+  assert property (groups_abort |=> !groups_abort);
 
   // Pulses
   a_sweep_pulse :
@@ -476,5 +506,13 @@ module vmd_desc_engine_chk (
   cover property (build_busy && abort_req);
   c_built_run :
   cover property (run_start && loaded[2]);
+  c_groups :
+  cover property (groups_start && !groups_clear);
+  c_groups_clear :
+  cover property (groups_start && groups_clear);
+  c_groups_write_error :
+  cover property (groups_job && groups_busy && dma_err_valid && dma_err_write);
+  c_groups_abort :
+  cover property (groups_busy && abort_req);
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// vmd_reduce.v : energy and virial totals
+// vmd_reduce.v : energy and virial totals, group sum read-out
 // ============================================================================
 
 // The totals are held as 32-bit low and high slices. The carry out of a low
@@ -15,7 +15,18 @@ module vmd_reduce (
     reduce_clear,
     reduce_busy,
     trailer,
-    energy_total
+    energy_total,
+    part_group,
+    group_sel,
+    group_rd_clear,
+    group_clear,
+    groups_start,
+    groups_clear,
+    groups_abort,
+    groups_busy,
+    gdata_valid,
+    gdata_ready,
+    gdata_data
 );
 
   parameter NUM_PIPES = 4;
@@ -28,6 +39,16 @@ module vmd_reduce (
   localparam SUMS_W = SUMS * ENERGY_W;
   localparam integer LAST_PIPE = NUM_PIPES - 1;
 
+  // Group read-out
+  localparam BEAT_SLOT_W = 3;
+  localparam BEAT_IDX_W = 2;
+  localparam integer LAST_SUM = GROUP_SUMS - 1;
+  localparam integer LAST_BEAT = GROUP_BEATS - 1;
+  localparam LAST_BEAT_SLOTS = GROUP_SUMS - LAST_BEAT * SUMS_PER_BEAT;
+  localparam [BEAT_W-1:0] LAST_BEAT_MASK = {
+    {(BEAT_W - LAST_BEAT_SLOTS * ENERGY_W) {1'b0}}, {(LAST_BEAT_SLOTS * ENERGY_W) {1'b1}}
+  };
+
   input wire clk;
   input wire rst_n;
   input wire [NUM_PIPES*ENERGY_W-1:0] part_energy;
@@ -38,6 +59,17 @@ module vmd_reduce (
   output wire reduce_busy;
   output wire [TRAILER_W-1:0] trailer;
   output wire [ENERGY_W-1:0] energy_total;
+  input wire [NUM_PIPES*ENERGY_W-1:0] part_group;
+  output wire [GROUP_SUM_W-1:0] group_sel;
+  output wire [NUM_PIPES-1:0] group_rd_clear;
+  output wire group_clear;
+  input wire groups_start;
+  input wire groups_clear;
+  input wire groups_abort;
+  output wire groups_busy;
+  output wire gdata_valid;
+  input wire gdata_ready;
+  output wire [BEAT_W-1:0] gdata_data;
 
   // ==========================================================================
   // Pipeline walk
@@ -130,6 +162,198 @@ module vmd_reduce (
   end
 
   // ==========================================================================
+  // Group read-out
+  // ==========================================================================
+
+  // Sum s is asked of pipeline k in one cycle (stage 0), its value comes back
+  // in the next (stage 1) and is picked, the low slice is added in stage 2
+  // and the high slice with the carry in stage 3. Each sum takes one cycle
+  // per pipeline and the next sum follows at once. The finished sum is
+  // written into the beat being assembled, and the last sum of a beat moves
+  // the whole beat to the output register.
+  reg                   issue_reg;
+  reg                   clear_mode_reg;
+  reg [GROUP_SUM_W-1:0] next_sum_reg;
+  reg [ PIPE_IDX_W-1:0] next_pipe_reg;
+  reg [GROUP_SUM_W-1:0] sel_reg;
+  reg [  NUM_PIPES-1:0] rd_clear_reg;
+  reg                   group_clear_reg;
+
+  // Stage tags: valid, pipeline, first and last pipeline of a sum, sum
+  reg                   s0_valid_reg;
+  reg [ PIPE_IDX_W-1:0] s0_pipe_reg;
+  reg                   s0_first_reg;
+  reg                   s0_last_reg;
+  reg [GROUP_SUM_W-1:0] s0_sum_reg;
+  reg                   s1_valid_reg;
+  reg [ PIPE_IDX_W-1:0] s1_pipe_reg;
+  reg                   s1_first_reg;
+  reg                   s1_last_reg;
+  reg [GROUP_SUM_W-1:0] s1_sum_reg;
+  reg                   s2_valid_reg;
+  reg                   s2_first_reg;
+  reg                   s2_last_reg;
+  reg [GROUP_SUM_W-1:0] s2_sum_reg;
+  reg                   s3_valid_reg;
+  reg                   s3_first_reg;
+  reg                   s3_last_reg;
+  reg [GROUP_SUM_W-1:0] s3_sum_reg;
+
+  // Running total and beats
+  reg [   ENERGY_W-1:0] group_pick_reg;
+  reg [    SLICE_W-1:0] group_low_reg;
+  reg [    SLICE_W-1:0] group_high_reg;
+  reg [    SLICE_W-1:0] pick_high_reg;
+  reg                   group_carry_reg;
+  reg [     BEAT_W-1:0] beat_reg;
+  reg                   out_valid_reg;
+  reg [     BEAT_W-1:0] out_data_reg;
+
+  function last_of_beat;
+    input [GROUP_SUM_W-1:0] index;
+    begin
+      last_of_beat = (&index[BEAT_SLOT_W-1:0]) || (index == LAST_SUM[GROUP_SUM_W-1:0]);
+    end
+  endfunction
+
+  // Sliced adds into the running total, which restarts with each sum
+  wire [SLICE_W-1:0] low_base = s2_first_reg ? {SLICE_W{1'b0}} : group_low_reg;
+  wire [SLICE_W-1:0] high_base = s3_first_reg ? {SLICE_W{1'b0}} : group_high_reg;
+  wire group_low_carry;
+  wire [SLICE_W-1:0] group_low_sum;
+  wire [SLICE_W-1:0] group_high_sum = high_base + pick_high_reg +
+      {{(SLICE_W - 1) {1'b0}}, group_carry_reg};
+
+  assign {group_low_carry, group_low_sum} = {1'b0, low_base} + {1'b0, group_pick_reg[SLICE_W-1:0]};
+
+  // A finished sum goes to its slot of the beat, the low slice one cycle
+  // before the high slice
+  wire low_write = s2_valid_reg && s2_last_reg;
+  wire high_write = s3_valid_reg && s3_last_reg;
+  wire [BEAT_SLOT_W-1:0] low_slot = s2_sum_reg[BEAT_SLOT_W-1:0];
+  wire [BEAT_SLOT_W-1:0] high_slot = s3_sum_reg[BEAT_SLOT_W-1:0];
+  wire beat_done = high_write && last_of_beat(s3_sum_reg);
+  wire beat_last = (s3_sum_reg[GROUP_SUM_W-1:BEAT_SLOT_W] == LAST_BEAT[BEAT_IDX_W-1:0]);
+
+  // Issue. The last sum of a beat starts only with the output register free
+  // or being taken, so that the beat it completes always finds it free.
+  wire out_free = !out_valid_reg || gdata_ready;
+  wire issue_stall = (next_pipe_reg == {PIPE_IDX_W{1'b0}}) && last_of_beat(
+      next_sum_reg
+  ) && !out_free;
+  wire issue_now = issue_reg && !issue_stall;
+  wire issue_last_pipe = (next_pipe_reg == LAST_PIPE[PIPE_IDX_W-1:0]);
+  wire issue_done = issue_last_pipe && (next_sum_reg == LAST_SUM[GROUP_SUM_W-1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n || groups_abort) begin
+      issue_reg       <= 1'b0;
+      clear_mode_reg  <= 1'b0;
+      next_sum_reg    <= {GROUP_SUM_W{1'b0}};
+      next_pipe_reg   <= {PIPE_IDX_W{1'b0}};
+      sel_reg         <= {GROUP_SUM_W{1'b0}};
+      rd_clear_reg    <= {NUM_PIPES{1'b0}};
+      s0_valid_reg    <= 1'b0;
+      s1_valid_reg    <= 1'b0;
+      s2_valid_reg    <= 1'b0;
+      s3_valid_reg    <= 1'b0;
+      group_carry_reg <= 1'b0;
+      out_valid_reg   <= 1'b0;
+    end else begin
+      if (groups_start) begin
+        issue_reg      <= 1'b1;
+        clear_mode_reg <= groups_clear;
+        next_sum_reg   <= {GROUP_SUM_W{1'b0}};
+        next_pipe_reg  <= {PIPE_IDX_W{1'b0}};
+      end else if (issue_now) begin
+        next_pipe_reg <= issue_last_pipe ? {PIPE_IDX_W{1'b0}} : next_pipe_reg + 1'b1;
+        next_sum_reg  <= issue_last_pipe ? next_sum_reg + 1'b1 : next_sum_reg;
+        if (issue_done) begin
+          issue_reg <= 1'b0;
+        end
+      end
+
+      // Stage 0: the sum asked of every pipeline, cleared in one of them
+      s0_valid_reg <= issue_now;
+      rd_clear_reg <= {NUM_PIPES{1'b0}};
+      if (issue_now) begin
+        sel_reg <= next_sum_reg;
+        rd_clear_reg[next_pipe_reg] <= clear_mode_reg;
+        s0_pipe_reg <= next_pipe_reg;
+        s0_first_reg <= (next_pipe_reg == {PIPE_IDX_W{1'b0}});
+        s0_last_reg <= issue_last_pipe;
+        s0_sum_reg <= next_sum_reg;
+      end
+
+      // Stage 1: the pipelines' values arrive, one is picked
+      s1_valid_reg    <= s0_valid_reg;
+      s1_pipe_reg     <= s0_pipe_reg;
+      s1_first_reg    <= s0_first_reg;
+      s1_last_reg     <= s0_last_reg;
+      s1_sum_reg      <= s0_sum_reg;
+
+      // Stage 2: low slice
+      s2_valid_reg    <= s1_valid_reg;
+      s2_first_reg    <= s1_first_reg;
+      s2_last_reg     <= s1_last_reg;
+      s2_sum_reg      <= s1_sum_reg;
+
+      // Stage 3: high slice and carry
+      s3_valid_reg    <= s2_valid_reg;
+      s3_first_reg    <= s2_first_reg;
+      s3_last_reg     <= s2_last_reg;
+      s3_sum_reg      <= s2_sum_reg;
+      group_carry_reg <= s2_valid_reg && group_low_carry;
+
+      // Output beat, held until taken
+      if (beat_done) begin
+        out_valid_reg <= 1'b1;
+      end else if (gdata_ready) begin
+        out_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  reg [BEAT_W-1:0] beat_next;
+  integer slot;
+
+  always @(*) begin
+    beat_next = beat_reg;
+    for (slot = 0; slot < SUMS_PER_BEAT; slot = slot + 1) begin
+      if (low_write && low_slot == slot[BEAT_SLOT_W-1:0]) begin
+        beat_next[slot*ENERGY_W+:SLICE_W] = group_low_sum;
+      end
+      if (high_write && high_slot == slot[BEAT_SLOT_W-1:0]) begin
+        beat_next[slot*ENERGY_W+SLICE_W+:SLICE_W] = group_high_sum;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    group_pick_reg <= part_group[s1_pipe_reg*ENERGY_W+:ENERGY_W];
+    pick_high_reg  <= group_pick_reg[ENERGY_W-1:SLICE_W];
+    if (s2_valid_reg) begin
+      group_low_reg <= group_low_sum;
+    end
+    if (s3_valid_reg) begin
+      group_high_reg <= group_high_sum;
+    end
+    beat_reg <= beat_next;
+    if (beat_done) begin
+      out_data_reg <= beat_last ? beat_next & LAST_BEAT_MASK : beat_next;
+    end
+  end
+
+  // An abort clears every group sum of every pipeline in the next cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      group_clear_reg <= 1'b0;
+    end else begin
+      group_clear_reg <= groups_abort;
+    end
+  end
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
 
@@ -144,9 +368,17 @@ module vmd_reduce (
     end
   endgenerate
 
-  assign trailer      = {{(TRAILER_W - SUMS_W) {1'b0}}, totals};
+  assign trailer = {{(TRAILER_W - SUMS_W) {1'b0}}, totals};
   assign energy_total = totals[0+:ENERGY_W];
-  assign reduce_busy  = read_busy_reg || pick_valid_reg || flush_reg;
-  assign part_clear   = part_clear_reg;
+  assign reduce_busy = read_busy_reg || pick_valid_reg || flush_reg;
+  assign part_clear = part_clear_reg;
+
+  assign group_sel = sel_reg;
+  assign group_rd_clear = rd_clear_reg;
+  assign group_clear = group_clear_reg;
+  assign groups_busy    = issue_reg || s0_valid_reg || s1_valid_reg || s2_valid_reg ||
+      s3_valid_reg || out_valid_reg;
+  assign gdata_valid = out_valid_reg;
+  assign gdata_data = out_data_reg;
 
 endmodule

@@ -342,7 +342,18 @@ bind vmd_reduce vmd_reduce_chk #(
     .reduce_clear  (reduce_clear),
     .reduce_busy   (reduce_busy),
     .trailer       (trailer),
-    .energy_total  (energy_total)
+    .energy_total  (energy_total),
+    .part_group    (part_group),
+    .group_sel     (group_sel),
+    .group_rd_clear(group_rd_clear),
+    .group_clear   (group_clear),
+    .groups_start  (groups_start),
+    .groups_clear  (groups_clear),
+    .groups_abort  (groups_abort),
+    .groups_busy   (groups_busy),
+    .gdata_valid   (gdata_valid),
+    .gdata_ready   (gdata_ready),
+    .gdata_data    (gdata_data)
 );
 
 // Gather scheduler

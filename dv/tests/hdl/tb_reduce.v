@@ -12,7 +12,18 @@ module tb_reduce (
     reduce_clear,
     reduce_busy,
     trailer,
-    energy_total
+    energy_total,
+    part_group,
+    group_sel,
+    group_rd_clear,
+    group_clear,
+    groups_start,
+    groups_clear,
+    groups_abort,
+    groups_busy,
+    gdata_valid,
+    gdata_ready,
+    gdata_data
 );
 
   parameter NUM_PIPES = 4;
@@ -29,6 +40,17 @@ module tb_reduce (
   output wire reduce_busy;
   output wire [TRAILER_W-1:0] trailer;
   output wire [ENERGY_W-1:0] energy_total;
+  input wire [NUM_PIPES*ENERGY_W-1:0] part_group;
+  output wire [GROUP_SUM_W-1:0] group_sel;
+  output wire [NUM_PIPES-1:0] group_rd_clear;
+  output wire group_clear;
+  input wire groups_start;
+  input wire groups_clear;
+  input wire groups_abort;
+  output wire groups_busy;
+  output wire gdata_valid;
+  input wire gdata_ready;
+  output wire [BEAT_W-1:0] gdata_data;
 
   vmd_reduce #(
       .NUM_PIPES(NUM_PIPES)
@@ -42,7 +64,18 @@ module tb_reduce (
       .reduce_clear  (reduce_clear),
       .reduce_busy   (reduce_busy),
       .trailer       (trailer),
-      .energy_total  (energy_total)
+      .energy_total  (energy_total),
+      .part_group    (part_group),
+      .group_sel     (group_sel),
+      .group_rd_clear(group_rd_clear),
+      .group_clear   (group_clear),
+      .groups_start  (groups_start),
+      .groups_clear  (groups_clear),
+      .groups_abort  (groups_abort),
+      .groups_busy   (groups_busy),
+      .gdata_valid   (gdata_valid),
+      .gdata_ready   (gdata_ready),
+      .gdata_data    (gdata_data)
   );
 
 endmodule

@@ -68,7 +68,7 @@ async def decode_errors(dut):
     await load(env, box, buffers)
 
     cases = [
-        (image.descriptor(0x0B), model.CAUSE_BAD_OPCODE),
+        (image.descriptor(0x0C), model.CAUSE_BAD_OPCODE),
         (image.descriptor(0x00), model.CAUSE_BAD_OPCODE),
         (image.descriptor(0xFF, irq=True), model.CAUSE_BAD_OPCODE),
         (image.Descriptor(image.fence(True).word | (1 << image.CLEAR_BIT)), model.CAUSE_RESERVED),
@@ -124,7 +124,7 @@ async def list_errors(dut):
 
     # a list error before a bad opcode: the earlier descriptor is reported
     run = image.run_pairs(words_list(env, [HEADER | 1, 1, n + 3]), 1, 1)
-    await expect_error(env, [run, image.descriptor(0x0B), image.fence(True)], model.CAUSE_INDEX, 0)
+    await expect_error(env, [run, image.descriptor(0x0C), image.fence(True)], model.CAUSE_INDEX, 0)
 
     # a long good list in front of a short bad one
     good = image.run_pairs(*buffers.lists[0])

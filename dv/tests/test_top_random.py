@@ -345,7 +345,7 @@ def error_descriptor(plan, kind):
     """A descriptor that stops the ring, and how many of its pairs may issue first."""
     env = plan.env
     if kind == "opcode":
-        return image.descriptor(plan.rng.choice((0x00, 0x0B, 0x3F))), 0
+        return image.descriptor(plan.rng.choice((0x00, 0x0C, 0x3F))), 0
     if kind == "reserved":
         return image.Descriptor(image.fence(False).word | (1 << 200)), 0
     if kind == "index":

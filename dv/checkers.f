@@ -45,3 +45,4 @@ checkers/vmd_list_builder_walk_chk.sv
 checkers/vmd_list_builder_chunks_chk.sv
 checkers/vmd_spread_chk.sv
 checkers/vmd_spread_calc_chk.sv
+checkers/vmd_groups_chk.sv

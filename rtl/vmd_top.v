@@ -342,6 +342,10 @@ module vmd_top (
   wire                                   store_clear;
   wire                                   store_busy;
   wire                                   scatter_idle;
+  wire                                   scatter_sdata_valid;
+  wire                                   scatter_sdata_ready;
+  wire [                     BEAT_W-1:0] scatter_sdata_data;
+  wire [                     STRB_W-1:0] scatter_sdata_strb;
   wire                                   sdata_valid;
   wire                                   sdata_ready;
   wire [                     BEAT_W-1:0] sdata_data;
@@ -402,6 +406,19 @@ module vmd_top (
   wire                                   reduce_busy;
   wire [                  TRAILER_W-1:0] trailer;
   wire [                   ENERGY_W-1:0] energy_total;
+
+  // Group sums
+  wire [         NUM_PIPES*ENERGY_W-1:0] part_group;
+  wire [                GROUP_SUM_W-1:0] group_sel;
+  wire [                  NUM_PIPES-1:0] group_rd_clear;
+  wire                                   group_clear;
+  wire                                   groups_start;
+  wire                                   groups_clear;
+  wire                                   groups_abort;
+  wire                                   groups_busy;
+  wire                                   gdata_valid;
+  wire                                   gdata_ready;
+  wire [                     BEAT_W-1:0] gdata_data;
 
   // Events and flags
   wire [                  NUM_PIPES-1:0] evt_issue;
@@ -635,7 +652,11 @@ module vmd_top (
       .spr_job_grid     (spr_job_grid),
       .spr_abort        (spr_abort),
       .spr_done         (spr_done),
-      .spr_idle         (spr_idle)
+      .spr_idle         (spr_idle),
+      .groups_start     (groups_start),
+      .groups_clear     (groups_clear),
+      .groups_abort     (groups_abort),
+      .groups_busy      (groups_busy)
   );
 
   // ==========================================================================
@@ -889,7 +910,11 @@ module vmd_top (
           .part_virial   (part_virial[p*VIRIAL_N*ENERGY_W+:VIRIAL_N*ENERGY_W]),
           .part_clear    (part_clear),
           .flag_clamp    (pipe_flag_clamp[p]),
-          .flag_sat      (pipe_flag_sat[p])
+          .flag_sat      (pipe_flag_sat[p]),
+          .group_sel     (group_sel),
+          .group_rd_clear(group_rd_clear[p]),
+          .group_clear   (group_clear),
+          .group_value   (part_group[p*ENERGY_W+:ENERGY_W])
       );
     end
   endgenerate
@@ -1042,10 +1067,10 @@ module vmd_top (
       .store_clear  (store_clear),
       .store_busy   (store_busy),
       .trailer      (trailer),
-      .sdata_valid  (sdata_valid),
-      .sdata_ready  (sdata_ready),
-      .sdata_data   (sdata_data),
-      .sdata_strb   (sdata_strb),
+      .sdata_valid  (scatter_sdata_valid),
+      .sdata_ready  (scatter_sdata_ready),
+      .sdata_data   (scatter_sdata_data),
+      .sdata_strb   (scatter_sdata_strb),
       .scatter_idle (scatter_idle)
   );
 
@@ -1064,7 +1089,26 @@ module vmd_top (
       .reduce_clear  (reduce_clear),
       .reduce_busy   (reduce_busy),
       .trailer       (trailer),
-      .energy_total  (energy_total)
+      .energy_total  (energy_total),
+      .part_group    (part_group),
+      .group_sel     (group_sel),
+      .group_rd_clear(group_rd_clear),
+      .group_clear   (group_clear),
+      .groups_start  (groups_start),
+      .groups_clear  (groups_clear),
+      .groups_abort  (groups_abort),
+      .groups_busy   (groups_busy),
+      .gdata_valid   (gdata_valid),
+      .gdata_ready   (gdata_ready),
+      .gdata_data    (gdata_data)
   );
+
+  // The store data port carries either the scatter read-out or the group
+  // beats. The engine never runs both at once, and the group beats win.
+  assign sdata_valid         = scatter_sdata_valid || gdata_valid;
+  assign sdata_data          = gdata_valid ? gdata_data : scatter_sdata_data;
+  assign sdata_strb          = gdata_valid ? {STRB_W{1'b1}} : scatter_sdata_strb;
+  assign scatter_sdata_ready = sdata_ready && !gdata_valid;
+  assign gdata_ready         = sdata_ready;
 
 endmodule

@@ -902,3 +902,21 @@ bind vmd_spread_calc vmd_spread_calc_chk u_vmd_spread_calc_chk (
     .out_last (out_last),
     .busy     (busy)
 );
+
+// Group read-out, bound at the top level, which holds the pipelines' issue
+// and the store data port that the read-out shares with the scatter unit
+bind vmd_top vmd_groups_chk #(
+    .NUM_PIPES(NUM_PIPES)
+) u_vmd_groups_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .issue_valid        (issue_valid),
+    .groups_start       (groups_start),
+    .groups_busy        (groups_busy),
+    .group_rd_clear     (group_rd_clear),
+    .group_clear        (group_clear),
+    .gdata_valid        (gdata_valid),
+    .scatter_sdata_valid(scatter_sdata_valid),
+    .sdata_valid        (sdata_valid),
+    .sdata_ready        (sdata_ready)
+);

@@ -200,8 +200,10 @@
 #define VMD_OP_IMPORT_FORCES      0x08u
 #define VMD_OP_BUILD_LIST         0x09u
 #define VMD_OP_SPREAD_CHARGES     0x0Au
+#define VMD_OP_STORE_GROUPS       0x0Bu
 
-/* Word 0: opcode, flags and argument */
+/* Word 0: opcode, flags and argument. VMD_DESC_CLEAR is the clear flag of
+ * STORE_FORCES, EXPORT_FORCES and STORE_GROUPS. */
 #define VMD_DESC_OPCODE_SHIFT     0u
 #define VMD_DESC_OPCODE_MASK      0x000000FFu
 #define VMD_DESC_IRQ              0x00000100u
@@ -210,9 +212,10 @@
 #define VMD_DESC_VIRIAL           0x00000800u
 #define VMD_DESC_BUILT            0x00001000u
 #define VMD_DESC_EXCL             0x00001000u
+#define VMD_DESC_GROUPS           0x00002000u
 #define VMD_DESC_ARG_SHIFT        16u
 #define VMD_DESC_ARG_MASK         0x007F0000u
-#define VMD_DESC_WORD0_RESERVED   0xFF80E000u
+#define VMD_DESC_WORD0_RESERVED   0xFF80C000u
 
 /* Word 1: count, the list capacity in 16-bit words for BUILD_LIST. Words 2
  * and 3: address, low then high. Word 4: npairs of RUN_PAIRS or first of
@@ -220,7 +223,8 @@
  * BUILD_LIST. Words 6 and 7: index list address of IMPORT_FORCES or exclusion
  * row address of BUILD_LIST, low then high. A RUN_PAIRS with VMD_DESC_BUILT
  * keeps words 1 to 4 zero. A SPREAD_CHARGES uses the opcode, count and first
- * only, and keeps every other bit zero. */
+ * only, and keeps every other bit zero. A STORE_GROUPS uses the opcode,
+ * VMD_DESC_CLEAR and the address only. */
 #define VMD_DESC_COUNT_WORD       1u
 #define VMD_DESC_ADDR_LO_WORD     2u
 #define VMD_DESC_ADDR_HI_WORD     3u
@@ -238,6 +242,18 @@
 #define VMD_TABLE_SLOTS           8u
 #define VMD_TYPES_MAX             64u
 #define VMD_IMPORT_COUNT_MAX      65536u
+
+/* ----------------------------------------------------------------------------
+ * Atom records: 16 bytes, x, y and z in words 0 to 2, the rest in word 3
+ * ---------------------------------------------------------------------------- */
+#define VMD_ATOM_RECORD_BYTES     16u
+#define VMD_ATOM_FIELDS_WORD      3u
+#define VMD_ATOM_TYPE_SHIFT       0u
+#define VMD_ATOM_TYPE_MASK        0x0000003Fu
+#define VMD_ATOM_GROUP_SHIFT      6u
+#define VMD_ATOM_GROUP_MASK       0x000000C0u
+#define VMD_ATOM_CHARGE_SHIFT     16u
+#define VMD_ATOM_CHARGE_MASK      0xFFFF0000u
 
 /* ----------------------------------------------------------------------------
  * Neighbor list words
@@ -261,6 +277,21 @@
 #define VMD_RECORD_FZ_WORD64      2u
 #define VMD_RECORD_FLAGS_WORD64   3u
 #define VMD_RECORD_FLAGS_MASK     0x7u
+
+/* ----------------------------------------------------------------------------
+ * Stored group sums
+ * ---------------------------------------------------------------------------- */
+/* Four groups give ten group pairs, (0,0), (0,1), (0,2), (0,3), (1,1), (1,2),
+ * (1,3), (2,2), (2,3), (3,3), numbered 0 to 9. VMD_GROUP_PAIR takes a <= b.
+ * Each pair has a Lennard-Jones and a Coulomb sum, signed 64-bit values in
+ * 2^-32 kJ/mol, and bytes 160 to 191 of the three beats are zero. */
+#define VMD_GROUPS                4u
+#define VMD_GROUP_PAIRS           10u
+#define VMD_GROUP_PAIR(a, b)      (4u * (a) - (a) * ((a) + 1u) / 2u + (b))
+#define VMD_GROUP_SUMS_BYTES      192u
+#define VMD_GROUP_LJ_OFFSET(p)    (16u * (p))
+#define VMD_GROUP_COUL_OFFSET(p)  (16u * (p) + 8u)
+#define VMD_GROUP_SUM_FRAC_BITS   32u
 
 /* ----------------------------------------------------------------------------
  * Import index words: 16 bits, atom index in bits 13:0, bits 15:14 zero

@@ -134,6 +134,15 @@ STORE_FORCES runs ``reduce_collect`` (wait for ``reduce_busy`` low), then
 ``ceil(ATOM_COUNT / 2) + 1`` beats to the DMA, waits for ``store_done``, and
 pulses ``reduce_clear`` when ``clear`` is set.
 
+STORE_GROUPS is taken at global idle like STORE_FORCES. The scheduler's idle
+follows its last issue by more than ``PIPE_LAT`` cycles, so the engine waits
+a further ``max(PIPE_LAT, GROUP_LAT) - PIPE_LAT`` cycles, which is zero today,
+before every earlier pair is in the group sums. It then pulses
+``groups_start`` with ``groups_clear`` to the reduction unit, in the same
+cycle as a store job of three beats at ``address`` to the DMA, and completes
+once ``store_done`` has arrived and ``groups_busy`` is low. A write error names
+the STORE_GROUPS as for any job.
+
 3.4 Drain
 ---------
 
@@ -142,9 +151,11 @@ discards read data of reads already issued, completes write bursts already
 addressed with strobes low and keeps counting responses. The streamer drops
 its input and empties its FIFOs. The scheduler empties its windows and closes
 every open list with a list-end bubble. The engine lowers ``drain`` when
-``dma_idle``, ``stream_idle``, ``sched_idle`` and ``scatter_idle`` are all high.
-An abort then runs the clear sweep (``sweep_start``, wait for ``sweep_busy``
-low) and ``reduce_clear``. The same sweep runs after reset.
+``dma_idle``, ``stream_idle``, ``sched_idle`` and ``scatter_idle`` are all high
+and ``groups_busy`` is low. A group read-out always reads every sum, and the
+DMA takes and drops its beats while ``drain`` is high. An abort then runs the
+clear sweep (``sweep_start``, wait for ``sweep_busy`` low) and pulses
+``reduce_clear`` and ``groups_abort``. The same sweep runs after reset.
 
 3.5 Error attribution
 ---------------------
@@ -568,6 +579,35 @@ in slices, and then pulses ``part_clear``. ``reduce_busy`` is high until the
 totals include every pipeline. ``trailer`` holds the totals in the trailer
 layout of interface section 6.5, and ``energy_total`` feeds the energy
 registers. ``reduce_clear`` zeroes the totals and pulses ``part_clear``.
+
+``groups_start`` reads the twenty group sums, sum s from every pipeline in
+turn before sum s + 1. Each cycle ``group_sel`` names the sum, and with
+``groups_clear`` one bit of ``group_rd_clear`` zeroes it in the pipeline being
+read. The value returns one cycle later, is registered, and is added into one
+running total, the low slice in one stage and the high slice with the carry
+in the next. The finished sum goes to its slot of the beat being assembled,
+and the last sum of a beat moves the beat to the output register, which
+drives ``gdata_valid`` until ``gdata_ready`` takes it. The sums follow each
+other without a gap. The last sum of a beat is read only when the output
+register is free or being taken, so backpressure stalls the read-out at that
+point and no beat is ever overwritten. ``groups_abort`` ends a read-out, drops
+its beat and pulses ``group_clear``, which zeroes every group sum of every
+pipeline. The following table gives the read-out's timing with
+``gdata_ready`` high, counted from the cycle of ``groups_start``.
+
+.. table:: Group read-out timing
+
+   ====================================  ======================
+   Event                                 Cycle
+   ====================================  ======================
+   first ``group_sel``                   2
+   last ``group_sel``                    20 x NUM_PIPES + 1
+   last beat taken                       20 x NUM_PIPES + 5
+   ``groups_busy`` low                   20 x NUM_PIPES + 6
+   ====================================  ======================
+
+The top level drives the DMA's store data port from the scatter unit or from
+the group beats, never both at once, with every strobe high for a group beat.
 
 11. Memories
 ============

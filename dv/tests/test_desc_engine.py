@@ -20,6 +20,7 @@ NUM_PIPES = 4
 MAX_ATOMS = 4096
 
 PIPE_LAT = read_defs()["PIPE_LAT"]
+GROUP_BEATS = read_defs()["GROUP_BEATS"]
 TAG_HOLD = PIPE_LAT + 4
 LIST_TAGS = 16
 SWEEP_CYCLES = 512
@@ -61,6 +62,7 @@ RUN_FIELDS = (  # name, lsb, width of a run register set
     ("top", 186, 6),
     ("ntypes", 192, 7),
 )
+RUN_GROUPS_BIT = 295
 TILT_FIELDS = (  # off-diagonals appended to the set
     ("box_bx", 199, 32),
     ("box_cx", 231, 32),
@@ -121,6 +123,8 @@ class Outcome:
     fences: list = field(default_factory=list)
     builds: list = field(default_factory=list)
     spreads: list = field(default_factory=list)
+    groups: list = field(default_factory=list)
+    run_groups: list = field(default_factory=list)
 
 
 @dataclass
@@ -173,6 +177,8 @@ class Harness:
         # an atom, and a hold that keeps it from finishing, as tready held low
         self.spread_cycles = lambda count: 4 * count + 6
         self.spread_hold = False
+        # Cycles of a group read-out, which no drain cuts short
+        self.groups_cycles = 20 * NUM_PIPES + 6
         self.reset_state()
         self.regs = dict(box_x=0, box_y=0, box_z=0, box_bx=0, box_cx=0, box_cy=0, cutoff2=0x00A3D70A, floor2=0,
                          class_map=0x5F3015, grid_size=GRID_SIZE_RESET, grid_ctrl=GRID_CTRL_RESET, home_lo=0,
@@ -224,6 +230,10 @@ class Harness:
         self.spread_aborts = []
         self.spread_ready = 1
         self.abort_seen = False
+        self.groups_until = -1
+        self.groups_starts = []
+        self.groups_ends = []
+        self.groups_aborts = []
         self.drive = {}
 
     # ---------------------------------------------------------------------
@@ -261,7 +271,7 @@ class Harness:
                      "run_ready", "list_err_valid", "list_err_cause", "list_err_tag",
                      "tag_busy", "tag_issue_done", "sweep_busy", "store_busy",
                      "reduce_busy", "lb_done", "lb_err_valid", "lb_err_cause", "lb_nlists",
-                     "lb_npairs", "spr_done"):
+                     "lb_npairs", "spr_done", "groups_busy"):
             getattr(dut, name).value = 0
         for name in ("dma_idle", "dma_wr_idle", "stream_idle", "sched_idle", "scatter_idle",
                      "lb_idle", "spr_job_ready", "spr_idle"):
@@ -292,7 +302,7 @@ class Harness:
         for name in ("desc_valid", "dma_err_valid", "list_err_valid", "aload_done", "tload_done",
                      "yload_done", "store_done", "sweep_busy", "store_busy", "reduce_busy",
                      "tag_busy", "ring_tail_write", "abort_req", "lb_done", "lb_err_valid",
-                     "spr_done"):
+                     "spr_done", "groups_busy"):
             getattr(dut, name).value = 0
         for name in ("dma_idle", "dma_wr_idle", "stream_idle", "sched_idle", "scatter_idle",
                      "lb_idle", "spr_job_ready", "spr_idle"):
@@ -306,7 +316,8 @@ class Harness:
         dut = self.dut
         for name in ("dfetch_req_valid", "list_req_valid", "aload_req_valid", "tload_req_valid",
                      "yload_req_valid", "store_req_valid", "run_valid", "err_set",
-                     "irq_fence_set", "irq_abort_set", "spr_job_valid"):
+                     "irq_fence_set", "irq_abort_set", "spr_job_valid", "groups_start",
+                     "groups_abort"):
             if int(getattr(dut, name).value):
                 self.violations.append(f"{name} high in reset")
 
@@ -415,6 +426,22 @@ class Harness:
             self.store_starts.append(
                 (now, int(dut.store_count.value), int(dut.store_clear.value)))
             self.scatter_store = True
+        if value("groups_start"):
+            clear = value("groups_clear")
+            self.groups_starts.append((now, clear))
+            self.outcome.groups.append(clear)
+            if now < self.groups_until:
+                self.violations.append(f"group read-out started while busy at {now}")
+            if self.runs_active() or now - self.last_issue <= PIPE_LAT:
+                self.violations.append(f"group read-out with a pair in flight at {now}")
+            if self.scatter_store or now < self.reduce_until:
+                self.violations.append(f"group read-out beside a store read-out at {now}")
+            self.groups_until = now + self.groups_cycles
+            self.groups_ends.append(self.groups_until)
+        if value("groups_abort"):
+            self.groups_aborts.append(now)
+            if now < self.groups_until:
+                self.violations.append(f"group sums cleared in a read-out at {now}")
         if value("err_set"):
             self.errors.append((now, value("err_cause"), int(dut.err_addr.value)))
         if value("err_clear"):
@@ -564,6 +591,7 @@ class Harness:
         nxt["sweep_busy"] = int(sweep)
         nxt["reduce_busy"] = int(reduce_busy)
         nxt["store_busy"] = int(store_busy)
+        nxt["groups_busy"] = int(now < self.groups_until)
         nxt["scatter_idle"] = int(not sweep and not store_busy and now - self.last_issue > PIPE_LAT)
         jobs = bool(self.fetch_jobs or self.list_jobs or self.load or self.store)
         nxt["dma_idle"] = int(not jobs)
@@ -684,6 +712,8 @@ class Harness:
             run = Run(tag, nlists, npairs, now, length)
             run.set = unpack_run_set(int(getattr(dut, f"run_set{tag}").value))
             run.tilt = unpack_tilt(int(getattr(dut, f"run_set{tag}").value))
+            run.groups = int(getattr(dut, f"run_set{tag}").value) >> RUN_GROUPS_BIT & 1
+            self.outcome.run_groups.append(run.groups)
             # List jobs count the runs and spreads since reset or abort, empty
             # lists too
             list_tag = self.run_number % LIST_TAGS
@@ -827,7 +857,8 @@ class Expect:
             if built_run:
                 # The run takes the held list and its counts
                 list_addr, nlists, npairs = self.built
-                desc = image.run_pairs(list_addr, nlists, npairs, energy=desc.energy, virial=desc.virial)
+                desc = image.run_pairs(list_addr, nlists, npairs, energy=desc.energy, virial=desc.virial,
+                                       groups=desc.groups)
             if op in LOAD_CLIENT:
                 arg = {image.OP_LOAD_ATOMS: desc.count, image.OP_LOAD_TABLE: desc.arg,
                        image.OP_LOAD_TYPES: desc.arg}[op]
@@ -852,6 +883,7 @@ class Expect:
                     cutoff2=cutoff2, floor=table_floor(cutoff2, h.regs["floor2"]),
                     class_map=h.regs["class_map"], energy=int(desc.energy),
                     virial=int(desc.virial), top=numeric.table_top(cutoff2), ntypes=model.ntypes)
+                self.outcome.run_groups.append(int(desc.groups))
                 self.outcome.runs.append((desc.count, desc.npairs, (self.runs_started - 1) % 2,
                                           expected_set))
                 if desc.address in h.fail_list and list_beats(desc.count, desc.npairs):
@@ -863,6 +895,12 @@ class Expect:
             elif op == image.OP_STORE_FORCES:
                 count = model.atom_count
                 self.outcome.stores.append((desc.address, (count + 1) // 2 + 1))
+                if desc.address in h.fail_store:
+                    self.error = (CAUSE_AXI_WRITE, addr, index)
+                    return
+            elif op == image.OP_STORE_GROUPS:
+                self.outcome.stores.append((desc.address, GROUP_BEATS))
+                self.outcome.groups.append(int(desc.clear))
                 if desc.address in h.fail_store:
                     self.error = (CAUSE_AXI_WRITE, addr, index)
                     return
@@ -888,6 +926,8 @@ def check_outcome(h, expect, tag_origin=0):
     assert got.stores == want.stores, f"stores {got.stores} != {want.stores}"
     assert got.builds == want.builds, f"builds {got.builds} != {want.builds}"
     assert got.spreads == want.spreads, f"spreads {got.spreads} != {want.spreads}"
+    assert got.groups == want.groups, f"group read-outs {got.groups} != {want.groups}"
+    assert got.run_groups == want.run_groups, f"groups flags {got.run_groups} != {want.run_groups}"
     assert len(got.runs) == len(want.runs), f"{len(got.runs)} runs, expected {len(want.runs)}"
     for k, (run, expected) in enumerate(zip(got.runs, want.runs)):
         nlists, npairs, tag, run_set = run
@@ -923,6 +963,7 @@ TABLE = 0x4100_0000
 TYPES = 0x4110_0000
 LIST = 0x4200_0000
 FORCES = 0x4300_0000
+GROUPS = 0x4700_0000
 
 
 def setup_ring(count=64, slots=(0, 1, 2, 3, 4, 5, 6), ntypes=4):
@@ -990,7 +1031,7 @@ async def test_step(dut):
 
 BAD_DESCRIPTORS = [
     ("opcode 0", image.descriptor(0x00)),
-    ("opcode 0x0B", image.descriptor(0x0B)),
+    ("opcode 0x0C", image.descriptor(0x0C)),
     ("address on a spread", image.descriptor(0x0A, address=0x1000, count=1)),
     ("misaligned address on a spread", image.spread_charges(0, 1, extra=0x20 << 64)),
     ("irq on a spread", image.spread_charges(0, 1, extra=1 << 8)),
@@ -1020,6 +1061,21 @@ BAD_DESCRIPTORS = [
     ("slot 8", image.load_table(8, TABLE)),
     ("no types", image.load_types(TYPES, 0)),
     ("65 types", image.load_types(TYPES, 65)),
+    ("misaligned group sums", image.store_groups(GROUPS + 0x20)),
+    ("count on group sums", image.descriptor(0x0B, count=1, address=GROUPS)),
+    ("npairs on group sums", image.descriptor(0x0B, npairs=4, address=GROUPS)),
+    ("irq on group sums", image.store_groups(GROUPS, extra=1 << 8)),
+    ("energy on group sums", image.store_groups(GROUPS, extra=1 << 10)),
+    ("groups on group sums", image.store_groups(GROUPS, extra=1 << 13)),
+    ("arg on group sums", image.store_groups(GROUPS, extra=1 << 16)),
+    ("index on group sums", image.store_groups(GROUPS, extra=1 << 200)),
+    ("reserved before misaligned on group sums", image.store_groups(GROUPS + 4, extra=1 << 14)),
+    ("groups on a store", image.descriptor(image.OP_STORE_FORCES, address=FORCES, groups=True)),
+    ("groups on a fence", image.descriptor(image.OP_FENCE, groups=True)),
+    ("bit 14 on a run", image.descriptor(image.OP_RUN_PAIRS, address=LIST, count=1, npairs=2,
+                                         extra=1 << 14)),
+    ("bit 15 on a run", image.descriptor(image.OP_RUN_PAIRS, address=LIST, count=1, npairs=2,
+                                         groups=True, extra=1 << 15)),
 ]
 
 
@@ -2484,7 +2540,7 @@ async def test_spread_error_stop(dut):
     # Nothing after a failing descriptor
     expect.error = None
     expect.outcome = Outcome()
-    await expect_stop(h, [image.descriptor(0x0B), spread(0, 4), image.fence()], "bad opcode",
+    await expect_stop(h, [image.descriptor(0x0C), spread(0, 4), image.fence()], "bad opcode",
                       expect=expect)
     assert not h.spread_log[1:], "spread taken after the failing descriptor"
 
@@ -2611,3 +2667,185 @@ async def test_random_spread_rings(dut):
         dut.ring_tail.value = 0
         await h.until(lambda: dut_value(dut, "status_sweep") == 0, what="sweep")
     h.set_regs(spread_grid=SPREAD_GRID_RESET)
+
+
+# -----------------------------------------------------------------------------
+# Group sums
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_groups_step(dut):
+    """RUN_PAIRS samples its groups flag, and STORE_GROUPS reads out after
+    every earlier pair, with one three-beat write job, holds the next run
+    until its write response and its read-out are both done, and counts."""
+    h = await start(dut, seed=70)
+    h.run_length = lambda nlists, npairs: 200
+    ring = setup_ring() + [
+        image.run_pairs(LIST, 8, 600, groups=True),
+        image.run_pairs(LIST + 0x1000, 8, 600),
+        image.store_groups(GROUPS, clear=True),
+        image.run_pairs(LIST + 0x2000, 8, 600, groups=True),
+        image.store_forces(FORCES, clear=True),
+        image.store_groups(GROUPS + 0x100, clear=False),
+        image.fence(irq=True),
+    ]
+    h.place_ring(ring, size=32)
+    expect = Expect(h)
+    expect.execute(ring)
+    assert expect.error is None
+    h.set_tail(len(ring))
+    await settle(h)
+    check_outcome(h, expect)
+    assert [run.groups for run in h.run_log] == [1, 0, 1]
+    run_a, run_b, run_c = h.run_log
+    (first, clear_first), (second, clear_second) = h.groups_starts
+    assert (clear_first, clear_second) == (1, 0)
+    assert run_b.start < run_a.issue_end, "the runs before STORE_GROUPS did not overlap"
+    assert first > run_b.issue_end + PIPE_LAT, "read-out before the last pair left the pipelines"
+    done_first = max(h.groups_ends[0], h.store_dones[0])
+    assert run_c.start > done_first, "run started before STORE_GROUPS completed"
+    assert h.collects[0] > h.groups_ends[0]
+    assert second > h.reduce_clears[0], "STORE_GROUPS overlapped STORE_FORCES"
+    assert h.irq_fence[0] > max(h.groups_ends[1], h.store_dones[-1])
+    assert not h.store_starts[1:] and len(h.store_starts) == 1, "scatter read-out for group sums"
+    assert dut_value(dut, "completed") == expect.completed == len(ring)
+    assert not h.groups_aborts
+
+
+@cocotb.test()
+async def test_groups_timing(dut):
+    """STORE_GROUPS hands its write job and read-out over within a few cycles
+    of the last write response before it, whatever the order in which the
+    read-out and the write response end."""
+    h = await start(dut, seed=71, ready=1.0)
+    for load_cycles, readout in ((20, 200), (200, 20), (60, 60)):
+        h.load_cycles = (load_cycles, load_cycles)
+        h.groups_cycles = readout
+        ring = [image.store_groups(GROUPS, clear=True), image.store_groups(GROUPS + 0x40),
+                image.fence(irq=True)]
+        h.place_ring(ring, size=4)
+        expect = Expect(h)
+        expect.execute(ring)
+        assert expect.error is None, "STORE_GROUPS needs nothing loaded"
+        h.outcome = Outcome()
+        starts = len(h.groups_starts)
+        dones = len(h.store_dones)
+        h.set_tail(3)
+        await settle(h)
+        check_outcome(h, expect)
+        first, second = h.groups_starts[starts:]
+        end = max(h.groups_ends[starts], h.store_dones[dones])
+        assert 0 < second[0] - end <= 8, f"second read-out {second[0] - end} cycles after the first"
+        assert h.irq_fence[-1] > max(h.groups_ends[-1], h.store_dones[-1])
+        await h.abort()
+        await settle(h)
+
+
+@cocotb.test()
+async def test_groups_write_error(dut):
+    """A write error stops the ring at STORE_GROUPS with AXI_WRITE once its
+    read-out has read every sum, and nothing after it runs."""
+    h = await start(dut, seed=72)
+    h.groups_cycles = 300
+    h.load_cycles = (10, 20)
+    h.fail_store = {GROUPS}
+    ring = setup_ring() + [image.run_pairs(LIST, 4, 100, groups=True),
+                           image.store_groups(GROUPS, clear=True),
+                           image.run_pairs(LIST + 0x1000, 4, 100), image.fence()]
+    expect = await expect_stop(h, ring, "write error", abort=False)
+    assert expect.error[0] == CAUSE_AXI_WRITE
+    assert h.groups_starts and h.groups_starts[-1][1] == 1
+    assert h.drain_fall > h.groups_ends[-1], "drain ended in the read-out"
+    assert h.errors[-1][0] > h.groups_ends[-1]
+    assert len(h.run_log) == 1, "run after the failed STORE_GROUPS started"
+    h.fail_store = set()
+    await h.abort()
+    await settle(h)
+    assert h.groups_aborts and h.groups_aborts[-1] > h.drain_log[-1]
+
+
+@cocotb.test()
+async def test_groups_abort(dut):
+    """An abort in a read-out lets it finish in the drain, then clears the
+    group sums with the other totals, and a clean step follows."""
+    h = await start(dut, seed=73)
+    h.groups_cycles = 400
+    h.load_cycles = (300, 350)
+    ring = setup_ring() + [image.run_pairs(LIST, 4, 100, groups=True),
+                           image.store_groups(GROUPS, clear=True), image.fence()]
+    h.place_ring(ring, size=32)
+    h.set_tail(len(ring))
+    await h.until(lambda: h.groups_starts, what="read-out")
+    await h.cycles(30)
+    await h.abort()
+    await settle(h)
+    assert len(h.groups_aborts) == 1
+    assert h.groups_aborts[0] > h.groups_ends[0], "group sums cleared in the read-out"
+    assert h.groups_aborts[0] > h.drain_log[-1] and h.reduce_clears[-1] == h.groups_aborts[0]
+    assert not h.irq_fence and dut_value(dut, "completed") == 0
+    # The loads and the run completed before the abort and count at the next FENCE
+    done_before = len(ring) - 2
+
+    # A clean step after the abort
+    h.load_cycles = (20, 60)
+    h.groups_cycles = 20 * NUM_PIPES + 6
+    ring = setup_ring() + [image.run_pairs(LIST, 4, 100, groups=True),
+                           image.store_groups(GROUPS, clear=True), image.fence()]
+    h.place_ring(ring, size=32)
+    expect = Expect(h)
+    expect.execute(ring)
+    h.outcome = Outcome()
+    h.set_tail(len(ring))
+    await settle(h)
+    check_outcome(h, expect)
+    assert dut_value(dut, "completed") == done_before + len(ring)
+
+    # An abort before the read-out starts drops it and still clears the sums
+    h.load_cycles = (20, 60)
+    h.run_length = lambda nlists, npairs: 2000
+    ring = setup_ring() + [image.run_pairs(LIST, 4, 100, groups=True),
+                           image.store_groups(GROUPS, clear=True), image.fence()]
+    h.place_ring(ring, size=32)
+    starts = len(h.groups_starts)
+    aborts = len(h.groups_aborts)
+    h.set_tail(len(ring))
+    await h.until(lambda: h.run_log and h.run_log[-1].issue_from, what="run issuing")
+    await h.abort()
+    await settle(h)
+    assert len(h.groups_starts) == starts, "read-out started after the abort"
+    assert len(h.groups_aborts) == aborts + 1
+
+
+@cocotb.test()
+async def test_groups_beside_spread(dut):
+    """A spread is taken beside STORE_GROUPS, and a FENCE waits for both."""
+    h = await start(dut, seed=74)
+    h.groups_cycles = 300
+    ring = setup_ring() + [image.store_groups(GROUPS, clear=True), spread(0, 64), spread(4, 8),
+                           image.fence(irq=True)]
+    h.place_ring(ring, size=32)
+    expect = Expect(h)
+    expect.execute(ring)
+    h.set_tail(len(ring))
+    await settle(h)
+    check_outcome(h, expect)
+    first = h.spread_log[0]
+    assert h.groups_starts[0][0] < first.accepted < h.groups_ends[0], "spread waited for STORE_GROUPS"
+    assert h.irq_fence[0] > max(h.groups_ends[0], h.spread_dones[-1])
+    assert dut_value(dut, "completed") == len(ring)
+
+
+@cocotb.test()
+async def test_groups_built_run(dut):
+    """A run of the built list samples its own groups flag."""
+    h = await start(dut, seed=75)
+    h.build_plans = {BUILT: BuildPlan(nlists=5, npairs=50, cycles=10)}
+    ring = setup_ring() + [build_list(), run_built(extra=1 << 13), run_built(),
+                           image.store_groups(GROUPS), image.fence()]
+    h.place_ring(ring, size=32)
+    expect = Expect(h)
+    expect.execute(ring)
+    assert expect.error is None
+    h.set_tail(len(ring))
+    await settle(h)
+    check_outcome(h, expect)
+    assert [run.groups for run in h.run_log] == [1, 0]

@@ -131,7 +131,11 @@ module tb_desc_engine #(
     output [29:0] spr_job_grid,
     output spr_abort,
     input spr_done,
-    input spr_idle
+    input spr_idle,
+    output groups_start,
+    output groups_clear,
+    output groups_abort,
+    input groups_busy
 );
 
   // Halo import unit held idle, export and import outputs left unread
@@ -281,7 +285,11 @@ module tb_desc_engine #(
       .scatter_idle(scatter_idle),
       .reduce_collect(reduce_collect),
       .reduce_clear(reduce_clear),
-      .reduce_busy(reduce_busy)
+      .reduce_busy(reduce_busy),
+      .groups_start(groups_start),
+      .groups_clear(groups_clear),
+      .groups_abort(groups_abort),
+      .groups_busy(groups_busy)
   );
 
 endmodule

@@ -216,23 +216,23 @@ module vmd_reduce (
     end
   endfunction
 
-  // Sliced adds into the running total, which restarts with each sum
-  wire [SLICE_W-1:0] low_base = s2_first_reg ? {SLICE_W{1'b0}} : group_low_reg;
-  wire [SLICE_W-1:0] high_base = s3_first_reg ? {SLICE_W{1'b0}} : group_high_reg;
-  wire group_low_carry;
-  wire [SLICE_W-1:0] group_low_sum;
-  wire [SLICE_W-1:0] group_high_sum = high_base + pick_high_reg +
+  // Sliced adds into the running total, which restarts with each sum. The
+  // first value of a sum is taken after the adders, which keeps the restart
+  // select off the carry chains. It leaves no carry, so its high slice is
+  // the value's own.
+  wire [SLICE_W-1:0] pick_low = group_pick_reg[SLICE_W-1:0];
+  wire [SLICE_W:0] low_add = {1'b0, group_low_reg} + {1'b0, pick_low};
+  wire group_low_carry = !s2_first_reg && low_add[SLICE_W];
+  wire [SLICE_W-1:0] group_low_sum = s2_first_reg ? pick_low : low_add[SLICE_W-1:0];
+  wire [SLICE_W-1:0] high_add = group_high_reg + pick_high_reg +
       {{(SLICE_W - 1) {1'b0}}, group_carry_reg};
+  wire [SLICE_W-1:0] group_high_sum = s3_first_reg ? pick_high_reg : high_add;
 
-  assign {group_low_carry, group_low_sum} = {1'b0, low_base} + {1'b0, group_pick_reg[SLICE_W-1:0]};
-
-  // A finished sum goes to its slot of the beat, the low slice one cycle
-  // before the high slice
-  wire low_write = s2_valid_reg && s2_last_reg;
-  wire high_write = s3_valid_reg && s3_last_reg;
-  wire [BEAT_SLOT_W-1:0] low_slot = s2_sum_reg[BEAT_SLOT_W-1:0];
-  wire [BEAT_SLOT_W-1:0] high_slot = s3_sum_reg[BEAT_SLOT_W-1:0];
-  wire beat_done = high_write && last_of_beat(s3_sum_reg);
+  // A finished sum goes to its slot of the beat with its high slice, the low
+  // slice coming from the running total's register
+  wire sum_write = s3_valid_reg && s3_last_reg;
+  wire [BEAT_SLOT_W-1:0] sum_slot = s3_sum_reg[BEAT_SLOT_W-1:0];
+  wire beat_done = sum_write && last_of_beat(s3_sum_reg);
   wire beat_last = (s3_sum_reg[GROUP_SUM_W-1:BEAT_SLOT_W] == LAST_BEAT[BEAT_IDX_W-1:0]);
 
   // Issue. The last sum of a beat starts only with the output register free
@@ -320,11 +320,8 @@ module vmd_reduce (
   always @(*) begin
     beat_next = beat_reg;
     for (slot = 0; slot < SUMS_PER_BEAT; slot = slot + 1) begin
-      if (low_write && low_slot == slot[BEAT_SLOT_W-1:0]) begin
-        beat_next[slot*ENERGY_W+:SLICE_W] = group_low_sum;
-      end
-      if (high_write && high_slot == slot[BEAT_SLOT_W-1:0]) begin
-        beat_next[slot*ENERGY_W+SLICE_W+:SLICE_W] = group_high_sum;
+      if (sum_write && sum_slot == slot[BEAT_SLOT_W-1:0]) begin
+        beat_next[slot*ENERGY_W+:ENERGY_W] = {group_high_sum, group_low_reg};
       end
     end
   end

@@ -101,3 +101,5 @@ TEST_top_spread_full       := vmd_top           small
 TEST_top_spread_full_large := vmd_top           large
 TEST_top_groups            := vmd_top           small
 TEST_top_groups_store      := vmd_top           small
+TEST_top_groups_full       := vmd_top           small
+TEST_top_groups_full_large := vmd_top           large

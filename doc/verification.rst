@@ -168,6 +168,20 @@ The walker issues chunks with the next range, and the lane-slot cases of
 ``list_builder_walk`` require its chunk count to equal the model's count of
 that walk.
 
+The bit-exact path also keeps the twenty group sums of interface section 7.9.
+A RUN_PAIRS with ``groups`` adds each pair's dispersion plus repulsion lane
+energy and its electrostatic lane energy into the two sums of its group pair,
+modulo 2^64 and whatever its ``energy`` flag. STORE_GROUPS writes the sums in
+the layout of section 6.11 and with ``clear`` zeroes all twenty, also when a
+write error stops it. A reserved bit or a misaligned address refuses it before
+it reads or clears anything. Abort and reset clear the sums, and STORE_FORCES
+leaves them. For the invariant check the model keeps the energy of every run,
+whatever its flags, and for every STORE_FORCES and STORE_GROUPS the runs since
+the last clear. The float64 path gives the Lennard-Jones and Coulomb energy of
+every group pair and the sums of the magnitudes of its pair energies. The
+model's own checks of these rules, against a pair-by-pair reading of section
+7.9, are in ``dv/model/tests/test_groups.py``.
+
 3. Test plan
 ============
 
@@ -457,6 +471,23 @@ table.
                                  to the run behind a one-atom spread), and the 4,096 atoms spread alone
    ``top_spread_large``          the reduced water box spread alone and beside its run on the large build
    ``top_spread_full_large``     the 4,096 atoms spread alone on the large build
+   ``top_groups``                the reduced water box with solute groups, and with random groups in four
+                                 back-to-back runs (float64 group accuracy, utilization, ``CNT_GAP_MAX``),
+                                 every atom in each group, excluded and 1-4 pairs in every group pair, group
+                                 and ignored record bits in runs without ``groups``, near-coincident pairs at
+                                 the table floor, and a built list with ``groups`` against the host list
+   ``top_groups_store``          STORE_GROUPS before any load, with and without clear, three in a row and
+                                 beside STORE_FORCES, two overlapped runs with ``groups`` on one of them both
+                                 ways, write errors on each beat with and without clear, misaligned
+                                 addresses and reserved flag bits and fields with nothing written, abort and
+                                 reset in mid-run with ``groups`` and in mid-STORE_GROUPS, each followed by
+                                 zero sums and a clean step, STORE_GROUPS beside SPREAD_CHARGES in both
+                                 orders, two regions whose group sums add up to the whole box's, and the
+                                 read-out time against 20 x ``NUM_PIPES`` + 64 cycles
+   ``top_groups_full``           part of the reduced box without ``groups``, then with solute and with random
+                                 groups at the same memory timing (results, counters and cycles equal), and
+                                 the 4,096-atom box the same way in ``make test-full``
+   ``top_groups_full_large``     the same and the read-out time on the large build
    ============================  ============================================================================
 
 The skewed-box corner cases of ``top_triclinic`` use a few dozen atoms in
@@ -510,12 +541,30 @@ stores must equal the model's store of the whole box bit for bit, their halo
 rows must be zero with no overflow bit, and the energies and virials of the
 first stores must sum exactly to those of the whole box.
 
+After every STORE_GROUPS of every test the testbench compares the 192 bytes
+written with the model, bytes 160 to 191 included, and requires the twenty
+sums to add up to the pair energy of the runs with ``groups`` since the last
+clear. Where two checked trailers of one energy total, or its clear and one
+trailer, bound exactly those runs and every one of them has ``energy``, the
+sums must also add up to the difference of the energies that the block stored.
+A run with ``groups`` must give the results, the counters and the cycles from
+the doorbell to the FENCE interrupt of the same run without it. The two runs
+read the same list and write the same buffers from the same place in the ring,
+with the memory latencies drawn from one seed. The read-out time of STORE_GROUPS is
+measured with the block idle and the write channel always ready. Its take is
+not visible at the ports, so the count starts at the first arrival of the ring
+beat that holds it on the read data channel after the doorbell, which can only
+lengthen the interval, and ends with the handshake of its third data beat.
+The group sums of a run must lie within 1e-5, relative to the sum of the
+magnitudes of the pair energies, of each group pair's float64 Lennard-Jones
+and Coulomb energy.
+
 The full 4,096-atom steps run as the cases named ``full_box`` of ``top_step``,
 ``top_step_large``, ``top_triclinic_step``, ``top_triclinic_large``,
 ``top_halo_decomp``, ``top_halo_decomp_large``, ``top_build_full``,
-``top_build_full_large``, ``top_build_decomp_large``, ``top_spread_full`` and
-``top_spread_full_large`` through
-``make test-full``, which sets ``VMD_FULL_BOX=1``. The build cases build the
+``top_build_full_large``, ``top_build_decomp_large``, ``top_spread_full``,
+``top_spread_full_large``, ``top_groups_full`` and ``top_groups_full_large``
+through ``make test-full``, which sets ``VMD_FULL_BOX=1``. The build cases build the
 orthorhombic box and the rhombic dodecahedron on each build, measure the lane
 slots of the build and the utilization of a run of the built list, and split
 the box in two regions along x and then along y on the large build. The
@@ -524,7 +573,11 @@ and inside its whole step, whose cycles are compared with the same step
 without the spread at fixed memory latencies. They cover the orthorhombic box and both skewed
 shapes on each build. The decomposition cases split the orthorhombic box and
 the rhombic dodecahedron into four regions (2 x 2 x 1) on each build, and
-first run the whole box on the block against the model. ``make test`` skips
+first run the whole box on the block against the model. The group cases run
+the 4,096-atom water box without ``groups``, then with the solute groups and
+with random groups on each build at the same memory timing, and require
+equal results, counters and cycles, 85% utilization and the float64 group
+accuracy. ``make test`` skips
 these cases and runs reduced boxes of 768 atoms (orthorhombic) and 820 atoms
 (skewed), so that the per-landing run stays short.
 

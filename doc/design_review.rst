@@ -29,6 +29,10 @@ budget worked through it.
 The plan for charge spreading was reviewed in the same way, with the
 arithmetic at the limits of every field, a spread beside runs, imports and
 builds, two spreads in one ring, error stops and aborts worked through it.
+The plan for per-group accumulators was reviewed in the same way, with a
+normal step with groups, two overlapped runs with ``groups`` set on one and
+clear on the other, STORE_GROUPS beside runs, spreads, errors, aborts and
+resets, and the ordering rules of the earlier features worked through it.
 
 2. First review
 ===============
@@ -186,4 +190,29 @@ water box. The cases are given in the following table.
           against the 1e-4 target, because every explicit weight is                 units of its exact value; the products stay truncated, so DR-S1
           biased low and the water molecules' charges nearly cancel on              holds
           the grid
+   =====  ==============================================================  ========  =================================================================  ==========================================================================
+
+8. Per-group accumulator review
+===============================
+
+The review of the per-group accumulator plan found no failing case among the
+operations worked through it. It confirmed that each slice loop of the group
+sums (one ten-way selection and one 32-bit add) fits the clock, that two
+consecutive pairs of one group pair need no forwarding, and that STORE_GROUPS
+fits its bound of 20 x ``NUM_PIPES`` + 64 cycles. Its two findings are given
+in the following table.
+
+.. table:: Per-group accumulator review
+
+   =====  ==============================================================  ========  =================================================================  ==========================================================================
+   Case   Failing case                                                    Severity  Fix                                                                Covered by
+   =====  ==============================================================  ========  =================================================================  ==========================================================================
+   DR-G1  an energy split after its conversion to accumulator units:      high if   each lane energy is an integer after its own shift and the pair    force pipeline checker a_group_split on every pair; the testbench check
+          LJ = 0.75 u and Coulomb = 0.50 u below the unit give the        violated  energy is their plain sum, whose 64-bit limit never acts, so the   after every STORE_GROUPS that the twenty sums equal the energy added
+          potential energy 1 u and the group sums 0, and a saturating               group sums take the dispersion-plus-repulsion sum and the          (``top_groups``, ``top_groups_store``, ``top_groups_full``);
+          conversion gives MAX against MAX + C                                      electrostatic lane energy with no rounding of their own            ``top_groups`` near_coincident_pairs_at_the_floor
+   DR-G2  each of the four slice loops needs its own ten-way selection,   low       the figures are restated, and STORE_GROUPS reads sum by sum, each  ``make synth`` cell and register counts of the force pipeline and the
+          the carried group data add about 300 flops per pipeline, and              sum from every pipeline before the next, into one running total    reduction unit before and after (Verification, section 7);
+          a read-out of every sum of one pipeline before the next would                                                                                ``top_groups_store`` store_groups_cycles and store_groups_read_out_time;
+          need twenty running totals in the reduction unit                                                                                             ``reduce`` unit test of the read-out time
    =====  ==============================================================  ========  =================================================================  ==========================================================================

@@ -42,7 +42,10 @@ FORMAL_RUNS := \
   vmd_spread_prod-column_1 \
   vmd_spread_prod-column_2 \
   vmd_spread_prod-column_3 \
-  vmd_spread_prod-cover
+  vmd_spread_prod-cover \
+  vmd_pipe_groups-sums \
+  vmd_pipe_groups-total \
+  vmd_pipe_groups-cover
 
 # A run with a larger time limit starts first. SymbiYosys takes a slot of the
 # job server for each solver process beyond the first, such as the induction

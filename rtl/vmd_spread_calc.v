@@ -47,28 +47,52 @@ module vmd_spread_calc (
   // ==========================================================================
   // Latency
   // ==========================================================================
-  // Advancing cycles from a beat taken to the beat presented, 15 in all
+  // Advancing cycles from a beat taken to the beat presented, 15 in all. The
+  // weight unit takes the x axis with plane 0 in the input register and y
+  // and z in the next two advancing cycles. Plane 0 then finds the x weights
+  // at the product input (position 8), the explicit y weights one position
+  // earlier and the explicit z weights at position 9.
   localparam WEIGHTS_LAT = 7;
   localparam PROD_LAT = 7;
   localparam CALC_LAT = 1 + WEIGHTS_LAT + PROD_LAT;
 
+  localparam FEED_Y_POS = 2;
+  localparam FEED_Z_POS = 3;
+  localparam LOAD_XY_POS = 1 + WEIGHTS_LAT;
+  localparam LOAD_Z_POS = LOAD_XY_POS + 1;
+  localparam HOLD_Z_POS = LOAD_XY_POS + 3;
+
+  localparam ORDER = SPREAD_ORDER;
   localparam W_W = SPREAD_WEIGHT_W;
-  localparam WEIGHTS_W = SPREAD_ORDER * W_W;
+  localparam P_W = SPREAD_IDX_W;
+  localparam EXPLICIT_W = (ORDER - 1) * W_W;
+  localparam LATER_W = ORDER - 1;
   localparam FRONT_W = 1 + 2 + 1 + CHARGE_W;
-  localparam BACK_W = 1 + SPREAD_INDEX_W;
 
   // ==========================================================================
-  // Valid bits
+  // Valid bits and atom starts
   // ==========================================================================
+  // Bit k - 1 belongs to the beat at position k. A start is a valid plane 0.
   reg [CALC_LAT-1:0] valid_reg;
+  reg [HOLD_Z_POS-1:0] start_reg;
+
+  wire in_start = in_valid && (in_plane == 2'd0);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       valid_reg <= {CALC_LAT{1'b0}};
+      start_reg <= {HOLD_Z_POS{1'b0}};
     end else if (advance) begin
       valid_reg <= {valid_reg[CALC_LAT-2:0], in_valid};
+      start_reg <= {start_reg[HOLD_Z_POS-2:0], in_start};
     end
   end
+
+  wire feed_y = start_reg[FEED_Y_POS-1];
+  wire feed_z = start_reg[FEED_Z_POS-1];
+  wire load_xy = advance && start_reg[LOAD_XY_POS-1];
+  wire load_z = advance && start_reg[LOAD_Z_POS-1];
+  wire hold_z = advance && start_reg[HOLD_Z_POS-1];
 
   assign out_valid = valid_reg[CALC_LAT-1];
   assign busy      = |valid_reg;
@@ -76,19 +100,26 @@ module vmd_spread_calc (
   // ==========================================================================
   // Input register
   // ==========================================================================
+  // The atom fields are taken with plane 0 only and kept for the y and z
+  // passes of the weight unit, so planes 1 to 3 must carry the same atom.
   reg [3*POS_W-1:0] pos_reg;
   reg [CHARGE_W-1:0] charge_reg;
-  reg [1:0] plane_reg;
   reg [SPREAD_GRID_W-1:0] grid_reg;
+  reg [1:0] plane_reg;
   reg last_reg;
 
   always @(posedge clk) begin
-    if (advance) begin
+    if (advance && in_start) begin
       pos_reg    <= in_pos;
       charge_reg <= in_charge;
-      plane_reg  <= in_plane;
       grid_reg   <= in_grid;
-      last_reg   <= in_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      plane_reg <= in_plane;
+      last_reg  <= in_last;
     end
   end
 
@@ -117,90 +148,135 @@ module vmd_spread_calc (
   wire [CHARGE_W-1:0] front_magnitude = front[CHARGE_W-1:0];
 
   // ==========================================================================
-  // Weights and points per axis
+  // Weight unit, one axis per advancing cycle
   // ==========================================================================
-  wire [WEIGHTS_W-1:0] weights_x;
-  wire [WEIGHTS_W-1:0] weights_y;
-  wire [WEIGHTS_W-1:0] weights_z;
-  wire remainder_two_y;
-  wire remainder_two_z;
-  wire [SPREAD_IDX_W-1:0] point_x;
-  wire [SPREAD_IDX_W-1:0] point_y;
-  wire [SPREAD_IDX_W-1:0] point_z;
+  reg [POS_W-1:0] feed_fraction;
+  reg [SPREAD_K_W-1:0] feed_size;
 
-  // Remainder index unused on x
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire remainder_two_x;
-  /* verilator lint_on UNUSEDSIGNAL */
+  always @(*) begin
+    if (feed_y) begin
+      feed_fraction = pos_reg[POS_W+:POS_W];
+      feed_size     = grid_reg[SPREAD_KY_LSB+:SPREAD_K_W];
+    end else if (feed_z) begin
+      feed_fraction = pos_reg[2*POS_W+:POS_W];
+      feed_size     = grid_reg[SPREAD_KZ_LSB+:SPREAD_K_W];
+    end else begin
+      feed_fraction = pos_reg[0+:POS_W];
+      feed_size     = grid_reg[SPREAD_KX_LSB+:SPREAD_K_W];
+    end
+  end
 
-  vmd_spread_weights u_weights_x (
+  wire [EXPLICIT_W-1:0] unit_explicit;
+  wire unit_remainder_two;
+  wire [P_W-1:0] unit_first_point;
+  wire [ORDER*W_W-1:0] unit_weights;
+  wire [ORDER*P_W-1:0] unit_points;
+
+  vmd_spread_weights u_weights (
       .clk              (clk),
       .advance          (advance),
-      .in_fraction      (pos_reg[0+:POS_W]),
-      .in_size          (grid_reg[SPREAD_KX_LSB+:SPREAD_K_W]),
-      .in_offset        (plane_reg),
-      .out_weights      (weights_x),
-      .out_remainder_two(remainder_two_x),
-      .out_point        (point_x)
+      .in_fraction      (feed_fraction),
+      .in_size          (feed_size),
+      .out_explicit     (unit_explicit),
+      .out_remainder_two(unit_remainder_two),
+      .out_first_point  (unit_first_point),
+      .out_weights      (unit_weights),
+      .out_points       (unit_points)
   );
 
-  vmd_spread_weights u_weights_y (
-      .clk              (clk),
-      .advance          (advance),
-      .in_fraction      (pos_reg[POS_W+:POS_W]),
-      .in_size          (grid_reg[SPREAD_KY_LSB+:SPREAD_K_W]),
-      .in_offset        (2'd0),
-      .out_weights      (weights_y),
-      .out_remainder_two(remainder_two_y),
-      .out_point        (point_y)
-  );
+  // ==========================================================================
+  // Weights held for the atom
+  // ==========================================================================
+  // Each set is loaded as plane 0 passes one position and read by the four
+  // planes at the next, so a set is replaced only once the last plane of its
+  // atom has read it. Plane 0 reads its x weight and point straight from the
+  // unit, because the set is loaded in its own cycle.
+  reg [LATER_W*W_W-1:0] x_weights_reg;
+  reg [LATER_W*P_W-1:0] x_points_reg;
+  reg [EXPLICIT_W-1:0] y_weights_reg;
+  reg y_two_reg;
+  reg [P_W-1:0] y_point_reg;
+  reg [EXPLICIT_W-1:0] z_early_weights_reg;
+  reg z_early_two_reg;
+  reg [P_W-1:0] z_early_point_reg;
+  reg [EXPLICIT_W-1:0] z_weights_reg;
+  reg z_two_reg;
+  reg [P_W-1:0] z_point_reg;
 
-  vmd_spread_weights u_weights_z (
-      .clk              (clk),
-      .advance          (advance),
-      .in_fraction      (pos_reg[2*POS_W+:POS_W]),
-      .in_size          (grid_reg[SPREAD_KZ_LSB+:SPREAD_K_W]),
-      .in_offset        (2'd0),
-      .out_weights      (weights_z),
-      .out_remainder_two(remainder_two_z),
-      .out_point        (point_z)
-  );
+  always @(posedge clk) begin
+    if (load_xy) begin
+      x_weights_reg <= unit_weights[ORDER*W_W-1:W_W];
+      x_points_reg  <= unit_points[ORDER*P_W-1:P_W];
+      y_weights_reg <= unit_explicit;
+      y_two_reg     <= unit_remainder_two;
+      y_point_reg   <= unit_first_point;
+    end
+    if (load_z) begin
+      z_early_weights_reg <= unit_explicit;
+      z_early_two_reg     <= unit_remainder_two;
+      z_early_point_reg   <= unit_first_point;
+    end
+    if (hold_z) begin
+      z_weights_reg <= z_early_weights_reg;
+      z_two_reg     <= z_early_two_reg;
+      z_point_reg   <= z_early_point_reg;
+    end
+  end
+
+  // Weight and point of this plane
+  wire [ORDER*W_W-1:0] plane_weights = {x_weights_reg, unit_weights[0+:W_W]};
+  wire [ORDER*P_W-1:0] plane_points = {x_points_reg, unit_points[0+:P_W]};
+  wire [W_W-1:0] weight_x = plane_weights[front_plane*W_W+:W_W];
+  wire [P_W-1:0] point_x = plane_points[front_plane*P_W+:P_W];
 
   // ==========================================================================
   // Products
   // ==========================================================================
-  // Weight of this plane
-  wire [W_W-1:0] weight_x = weights_x[front_plane*W_W+:W_W];
-
   vmd_spread_prod u_prod (
       .clk               (clk),
       .advance           (advance),
       .in_magnitude      (front_magnitude),
       .in_negative       (front_negative),
       .in_weight_x       (weight_x),
-      .in_weights_y      (weights_y),
-      .in_remainder_two_y(remainder_two_y),
-      .in_weights_z      (weights_z),
-      .in_remainder_two_z(remainder_two_z),
+      .in_weights_y      (y_weights_reg),
+      .in_remainder_two_y(y_two_reg),
+      .in_weights_z      (z_weights_reg),
+      .in_remainder_two_z(z_two_reg),
       .out_values        (out_data)
   );
 
   // ==========================================================================
   // Index and last beside the products
   // ==========================================================================
-  reg [BACK_W-1:0] back_reg[1:PROD_LAT];
+  // The y point joins at position 9 and the z point at position 12, where the
+  // products read the weight sets of the same axes.
+  localparam XY_W = 1 + 2 * P_W;
+  localparam XYZ_W = 1 + SPREAD_INDEX_W;
+  localparam XY_STAGES = 3;
+  localparam XYZ_STAGES = PROD_LAT - XY_STAGES - 1;
+
+  reg [P_W:0] index_x_reg;
+  reg [XY_W-1:0] index_xy_reg[0:XY_STAGES-1];
+  reg [XYZ_W-1:0] index_xyz_reg[0:XYZ_STAGES-1];
   integer j;
 
   always @(posedge clk) begin
     if (advance) begin
-      back_reg[1] <= {front_last, point_z, point_y, point_x};
-      for (j = 2; j <= PROD_LAT; j = j + 1) begin
-        back_reg[j] <= back_reg[j-1];
+      index_x_reg <= {front_last, point_x};
+      index_xy_reg[0] <= {index_x_reg[P_W], y_point_reg, index_x_reg[P_W-1:0]};
+      for (j = 1; j < XY_STAGES; j = j + 1) begin
+        index_xy_reg[j] <= index_xy_reg[j-1];
+      end
+      index_xyz_reg[0] <= {
+        index_xy_reg[XY_STAGES-1][XY_W-1], z_point_reg, index_xy_reg[XY_STAGES-1][XY_W-2:0]
+      };
+      for (j = 1; j < XYZ_STAGES; j = j + 1) begin
+        index_xyz_reg[j] <= index_xyz_reg[j-1];
       end
     end
   end
 
-  assign out_index = back_reg[PROD_LAT][SPREAD_INDEX_W-1:0];
-  assign out_last  = back_reg[PROD_LAT][BACK_W-1];
+  assign out_index = index_xyz_reg[XYZ_STAGES-1][SPREAD_INDEX_W-1:0];
+  assign out_last  = index_xyz_reg[XYZ_STAGES-1][XYZ_W-1];
 
 endmodule

@@ -19,13 +19,21 @@ module vmd_spread_prod (
 
   input wire clk;
   input wire advance;
+
+  // Plane operands, taken with the beat
   input wire [CHARGE_W-1:0] in_magnitude;
   input wire in_negative;
   input wire [SPREAD_WEIGHT_W-1:0] in_weight_x;
-  input wire [SPREAD_ORDER*SPREAD_WEIGHT_W-1:0] in_weights_y;
+
+  // Explicit y weights W(3), middle, W(0), read with the plane value one
+  // advancing cycle later
+  input wire [(SPREAD_ORDER-1)*SPREAD_WEIGHT_W-1:0] in_weights_y;
   input wire in_remainder_two_y;
-  input wire [SPREAD_ORDER*SPREAD_WEIGHT_W-1:0] in_weights_z;
+
+  // Explicit z weights, read with the rows four advancing cycles later
+  input wire [(SPREAD_ORDER-1)*SPREAD_WEIGHT_W-1:0] in_weights_z;
   input wire in_remainder_two_z;
+
   output wire [SPREAD_VALS*SPREAD_VAL_W-1:0] out_values;
 
   // ==========================================================================
@@ -41,35 +49,16 @@ module vmd_spread_prod (
   localparam ORDER = SPREAD_ORDER;
   localparam EXPLICIT = ORDER - 1;
 
-  // Explicit weights, W(0) lowest
-  function [EXPLICIT*W_W-1:0] explicit_weights(input [ORDER*W_W-1:0] weights, input remainder_two);
-    begin
-      explicit_weights = {
-        weights[3*W_W+:W_W],
-        remainder_two ? weights[W_W+:W_W] : weights[2*W_W+:W_W],
-        weights[0+:W_W]
-      };
-    end
-  endfunction
-
   // ==========================================================================
   // Plane value
   // ==========================================================================
   reg [MAG_W-1:0] plane_a_reg;
-  reg [EXPLICIT*W_W-1:0] weights_y_a_reg;
-  reg [EXPLICIT*W_W-1:0] weights_z_a_reg;
-  reg two_y_a_reg;
-  reg two_z_a_reg;
   reg negative_a_reg;
 
   always @(posedge clk) begin
     if (advance) begin
-      plane_a_reg     <= in_magnitude * in_weight_x;
-      weights_y_a_reg <= explicit_weights(in_weights_y, in_remainder_two_y);
-      weights_z_a_reg <= explicit_weights(in_weights_z, in_remainder_two_z);
-      two_y_a_reg     <= in_remainder_two_y;
-      two_z_a_reg     <= in_remainder_two_z;
-      negative_a_reg  <= in_negative;
+      plane_a_reg    <= in_magnitude * in_weight_x;
+      negative_a_reg <= in_negative;
     end
   end
 
@@ -80,12 +69,8 @@ module vmd_spread_prod (
 
   reg [MAG_W-1:0] plane_b_reg;
   reg [MAG_W-1:0] plane_c_reg;
-  reg [EXPLICIT*W_W-1:0] weights_z_b_reg;
-  reg [EXPLICIT*W_W-1:0] weights_z_c_reg;
   reg two_y_b_reg;
   reg two_y_c_reg;
-  reg two_z_b_reg;
-  reg two_z_c_reg;
   reg negative_b_reg;
   reg negative_c_reg;
 
@@ -93,7 +78,7 @@ module vmd_spread_prod (
   genvar e;
   generate
     for (e = 0; e < EXPLICIT; e = e + 1) begin : g_row
-      wire [W_W-1:0] weight = weights_y_a_reg[e*W_W+:W_W];
+      wire [W_W-1:0] weight = in_weights_y[e*W_W+:W_W];
 
       reg [HIGH_W-1:0] high_reg;
       // Low bits dropped by the floor
@@ -117,16 +102,12 @@ module vmd_spread_prod (
   // Operands of the remainder
   always @(posedge clk) begin
     if (advance) begin
-      plane_b_reg     <= plane_a_reg;
-      plane_c_reg     <= plane_b_reg;
-      weights_z_b_reg <= weights_z_a_reg;
-      weights_z_c_reg <= weights_z_b_reg;
-      two_y_b_reg     <= two_y_a_reg;
-      two_y_c_reg     <= two_y_b_reg;
-      two_z_b_reg     <= two_z_a_reg;
-      two_z_c_reg     <= two_z_b_reg;
-      negative_b_reg  <= negative_a_reg;
-      negative_c_reg  <= negative_b_reg;
+      plane_b_reg    <= plane_a_reg;
+      plane_c_reg    <= plane_b_reg;
+      two_y_b_reg    <= in_remainder_two_y;
+      two_y_c_reg    <= two_y_b_reg;
+      negative_b_reg <= negative_a_reg;
+      negative_c_reg <= negative_b_reg;
     end
   end
 
@@ -148,8 +129,6 @@ module vmd_spread_prod (
 
   // Rows in beat order
   reg [ORDER*MAG_W-1:0] rows_reg;
-  reg [EXPLICIT*W_W-1:0] weights_z_d_reg;
-  reg two_z_d_reg;
   reg negative_d_reg;
 
   always @(posedge clk) begin
@@ -160,8 +139,6 @@ module vmd_spread_prod (
         two_y_c_reg ? row_explicit[MAG_W+:MAG_W] : row_remainder,
         row_explicit[0+:MAG_W]
       };
-      weights_z_d_reg <= weights_z_c_reg;
-      two_z_d_reg <= two_z_c_reg;
       negative_d_reg <= negative_c_reg;
     end
   end
@@ -183,7 +160,7 @@ module vmd_spread_prod (
       wire [MAG_W-1:0] row = rows_reg[b*MAG_W+:MAG_W];
 
       for (e = 0; e < EXPLICIT; e = e + 1) begin : g_point
-        wire [W_W-1:0] weight = weights_z_d_reg[e*W_W+:W_W];
+        wire [W_W-1:0] weight = in_weights_z[e*W_W+:W_W];
 
         reg [HIGH_W-1:0] high_reg;
         /* verilator lint_off UNUSEDSIGNAL */
@@ -209,7 +186,7 @@ module vmd_spread_prod (
     if (advance) begin
       rows_e_reg     <= rows_reg;
       rows_f_reg     <= rows_e_reg;
-      two_z_e_reg    <= two_z_d_reg;
+      two_z_e_reg    <= in_remainder_two_z;
       two_z_f_reg    <= two_z_e_reg;
       negative_e_reg <= negative_d_reg;
       negative_f_reg <= negative_e_reg;

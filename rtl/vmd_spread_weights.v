@@ -1,5 +1,5 @@
 // ============================================================================
-// vmd_spread_weights.v : spline weights and grid point of one axis
+// vmd_spread_weights.v : spline weights and grid points of one axis
 // ============================================================================
 
 module vmd_spread_weights (
@@ -7,10 +7,11 @@ module vmd_spread_weights (
     advance,
     in_fraction,
     in_size,
-    in_offset,
-    out_weights,
+    out_explicit,
     out_remainder_two,
-    out_point
+    out_first_point,
+    out_weights,
+    out_points
 );
 
   `include "vmd_defs.vh"
@@ -19,16 +20,23 @@ module vmd_spread_weights (
   input wire advance;
   input wire [POS_W-1:0] in_fraction;
   input wire [SPREAD_K_W-1:0] in_size;
-  input wire [1:0] in_offset;
-  output wire [SPREAD_ORDER*SPREAD_WEIGHT_W-1:0] out_weights;
+
+  // Explicit weights W(3), middle, W(0) and the first point after six stages
+  output wire [(SPREAD_ORDER-1)*SPREAD_WEIGHT_W-1:0] out_explicit;
   output wire out_remainder_two;
-  output wire [SPREAD_IDX_W-1:0] out_point;
+  output wire [SPREAD_IDX_W-1:0] out_first_point;
+
+  // All four weights and points after seven stages
+  output wire [SPREAD_ORDER*SPREAD_WEIGHT_W-1:0] out_weights;
+  output wire [SPREAD_ORDER*SPREAD_IDX_W-1:0] out_points;
 
   // ==========================================================================
   // Local sizes
   // ==========================================================================
   localparam T_W = SPREAD_T_W;
   localparam W_W = SPREAD_WEIGHT_W;
+  localparam ORDER = SPREAD_ORDER;
+  localparam POINTS_W = ORDER * SPREAD_IDX_W;
   localparam HALF_W = POS_W / 2;
   localparam SCALED_W = SPREAD_IDX_W + HALF_W;
   localparam START_W = SPREAD_K_W;
@@ -48,7 +56,7 @@ module vmd_spread_weights (
 
   // Fixed operands
   localparam [W_W-1:0] ZERO_WEIGHT = {W_W{1'b0}};
-  localparam [START_W-1:0] START_BACK = 3;
+  localparam integer START_BACK = 3;
   localparam [T_W-1:0] NEGATE_TWO = 2;
 
   // ==========================================================================
@@ -63,14 +71,12 @@ module vmd_spread_weights (
   reg  [  SCALED_W-1:0] scaled_low_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [SPREAD_K_W-1:0] size_a_reg;
-  reg  [           1:0] offset_a_reg;
 
   always @(posedge clk) begin
     if (advance) begin
       scaled_high_reg <= size_wide * {{(SCALED_W - HALF_W) {1'b0}}, in_fraction[POS_W-1:HALF_W]};
       scaled_low_reg  <= size_wide * {{(SCALED_W - HALF_W) {1'b0}}, in_fraction[HALF_W-1:0]};
       size_a_reg      <= in_size;
-      offset_a_reg    <= in_offset;
     end
   end
 
@@ -87,26 +93,23 @@ module vmd_spread_weights (
   reg [T_W-1:0] a_reg;
   reg [SPREAD_IDX_W-1:0] index_reg;
   reg [SPREAD_K_W-1:0] size_b_reg;
-  reg [1:0] offset_b_reg;
 
   always @(posedge clk) begin
     if (advance) begin
-      t_reg        <= u_high[T_W-1:0];
-      a_reg        <= a_value;
-      index_reg    <= u_high[SCALED_W-1:T_W];
-      size_b_reg   <= size_a_reg;
-      offset_b_reg <= offset_a_reg;
+      t_reg      <= u_high[T_W-1:0];
+      a_reg      <= a_value;
+      index_reg  <= u_high[SCALED_W-1:T_W];
+      size_b_reg <= size_a_reg;
     end
   end
 
   // ==========================================================================
-  // Squares and first point
+  // Squares
   // ==========================================================================
   reg [SQUARE_W-1:0] t_square_reg;
   reg [SQUARE_W-1:0] a_square_reg;
   reg [T_W-1:0] t_c_reg;
   reg [T_W-1:0] a_c_reg;
-  reg [START_W-1:0] start_reg;
   reg [SPREAD_K_W-1:0] size_c_reg;
 
   always @(posedge clk) begin
@@ -115,24 +118,44 @@ module vmd_spread_weights (
       a_square_reg <= a_reg * a_reg;
       t_c_reg      <= t_reg;
       a_c_reg      <= a_reg;
-      start_reg    <= {1'b0, index_reg} + {{(START_W - 2) {1'b0}}, offset_b_reg} - START_BACK;
       size_c_reg   <= size_b_reg;
     end
   end
 
   // ==========================================================================
-  // Cube partial products and wrapped point
+  // Points
+  // ==========================================================================
+  // Point n is g - 3 + n modulo K. Below zero its start lies from -3 to -1
+  // and wraps to at most 511.
+  wire [POINTS_W-1:0] points_c;
+
+  genvar p;
+  generate
+    for (p = 0; p < ORDER; p = p + 1) begin : g_point
+      localparam integer SHIFT = p - START_BACK;
+
+      reg  [START_W-1:0] start_reg;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [START_W-1:0] wrapped = start_reg + size_c_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (advance) begin
+          start_reg <= {1'b0, index_reg} + SHIFT[START_W-1:0];
+        end
+      end
+
+      assign points_c[p*SPREAD_IDX_W+:SPREAD_IDX_W] = start_reg[START_W-1] ?
+          wrapped[SPREAD_IDX_W-1:0] : start_reg[SPREAD_IDX_W-1:0];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Cube partial products
   // ==========================================================================
   // The middle weight takes s = T below one half and s = A (at most 2^15)
   // from one half up.
   wire upper_c = t_c_reg[T_W-1];
-
-  // Below zero the start lies from -3 to -1, and wraps to at most 511
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [START_W-1:0] start_wrapped = start_reg + size_c_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [SPREAD_IDX_W-1:0] point_c = start_reg[START_W-1] ? start_wrapped[SPREAD_IDX_W-1:0] :
-      start_reg[SPREAD_IDX_W-1:0];
 
   reg [SQUARE_W-1:0] t_cube_high_reg;
   reg [SQUARE_W-1:0] t_cube_low_reg;
@@ -142,7 +165,7 @@ module vmd_spread_weights (
   reg [SQUARE_W-1:0] middle_square_d_reg;
   reg t_zero_d_reg;
   reg upper_d_reg;
-  reg [SPREAD_IDX_W-1:0] point_d_reg;
+  reg [POINTS_W-1:0] points_d_reg;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -154,7 +177,7 @@ module vmd_spread_weights (
       middle_square_d_reg <= upper_c ? a_square_reg : t_square_reg;
       t_zero_d_reg <= (t_c_reg == {T_W{1'b0}});
       upper_d_reg <= upper_c;
-      point_d_reg <= point_c;
+      points_d_reg <= points_c;
     end
   end
 
@@ -171,7 +194,7 @@ module vmd_spread_weights (
   reg [SQUARE_W-1:0] middle_square_e_reg;
   reg t_zero_e_reg;
   reg upper_e_reg;
-  reg [SPREAD_IDX_W-1:0] point_e_reg;
+  reg [POINTS_W-1:0] points_e_reg;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -183,7 +206,7 @@ module vmd_spread_weights (
       middle_square_e_reg <= middle_square_d_reg;
       t_zero_e_reg        <= t_zero_d_reg;
       upper_e_reg         <= upper_d_reg;
-      point_e_reg         <= point_d_reg;
+      points_e_reg        <= points_d_reg;
     end
   end
 
@@ -235,7 +258,7 @@ module vmd_spread_weights (
   reg [W_W-1:0] weight_outer_a_reg;
   reg [W_W-1:0] weight_middle_reg;
   reg upper_f_reg;
-  reg [SPREAD_IDX_W-1:0] point_f_reg;
+  reg [POINTS_W-1:0] points_f_reg;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -247,7 +270,7 @@ module vmd_spread_weights (
       };
       weight_middle_reg <= middle_sum[MIDDLE_W-1:MIDDLE_SHIFT];
       upper_f_reg <= upper_e_reg;
-      point_f_reg <= point_e_reg;
+      points_f_reg <= points_e_reg;
     end
   end
 
@@ -268,9 +291,8 @@ module vmd_spread_weights (
       .value (weight_remainder)
   );
 
-  reg [SPREAD_ORDER*W_W-1:0] weights_reg;
-  reg remainder_two_reg;
-  reg [SPREAD_IDX_W-1:0] point_reg;
+  reg [ORDER*W_W-1:0] weights_reg;
+  reg [ POINTS_W-1:0] points_reg;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -280,13 +302,17 @@ module vmd_spread_weights (
         upper_f_reg ? weight_middle_reg : weight_remainder,
         weight_outer_a_reg
       };
-      remainder_two_reg <= upper_f_reg;
-      point_reg <= point_f_reg;
+      points_reg <= points_f_reg;
     end
   end
 
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign out_explicit      = {weight_outer_t_reg, weight_middle_reg, weight_outer_a_reg};
+  assign out_remainder_two = upper_f_reg;
+  assign out_first_point   = points_f_reg[0+:SPREAD_IDX_W];
   assign out_weights       = weights_reg;
-  assign out_remainder_two = remainder_two_reg;
-  assign out_point         = point_reg;
+  assign out_points        = points_reg;
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// vmd_spread_calc_chk.sv : charge sum and range of grid values
+// vmd_spread_calc_chk.sv : atom order, charge sum and grid value range
 // ============================================================================
 
 module vmd_spread_calc_chk (
@@ -91,6 +91,24 @@ module vmd_spread_calc_chk (
         latency_known <= 1'b1;
         if (!latency_known) latency <= steps - stamp_q[head%DEPTH];
       end
+    end
+  end
+
+  // ==========================================================================
+  // Atom entering
+  // ==========================================================================
+
+  // The datapath forms the weights once per atom from its plane 0, so the
+  // planes of an atom enter in order with the fields of its plane 0
+  logic [      1:0] next_plane;
+  logic [KEY_W-1:0] start_key;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      next_plane <= 2'd0;
+    end else if (enter) begin
+      next_plane <= in_plane + 2'd1;
+      if (in_plane == 2'd0) start_key <= in_key;
     end
   end
 
@@ -210,6 +228,15 @@ module vmd_spread_calc_chk (
   assert property (out_valid && count != 0 |-> out_last == last_q[head%DEPTH]);
 
   // ==========================================================================
+  // Atom order at the input
+  // ==========================================================================
+
+  a_plane_order :
+  assert property (enter |-> in_plane == next_plane);
+  a_atom_fields :
+  assert property (enter && in_plane != 2'd0 |-> in_key == start_key);
+
+  // ==========================================================================
   // Values
   // ==========================================================================
 
@@ -244,5 +271,9 @@ module vmd_spread_calc_chk (
   cover property (out_valid && !advance);
   c_flush_busy :
   cover property (flush && busy);
+  c_flush_in_atom :
+  cover property (flush && next_plane != 2'd0);
+  c_start_behind_atom :
+  cover property (enter && in_plane == 2'd0 && busy);
 
 endmodule

@@ -126,7 +126,8 @@ def corner_atoms(rng):
 # -----------------------------------------------------------------------------
 class CalcBench:
     """Beats enter in advancing cycles and leave in order; every stage holds
-    while advance is low."""
+    while advance is low. An atom enters as its planes 0 to 3 in order, and a
+    flush or reset ends an atom that has not entered whole."""
 
     def __init__(self, dut, seed):
         self.dut = dut
@@ -245,14 +246,22 @@ class CalcBench:
         else:
             self.atom_sums[beat.atom.serial] = (total, planes)
 
-    async def run(self, beats, stall_rate=0.0, flush_rate=0.0):
-        """Offer beats in order, each held until an advancing cycle takes it."""
+    async def run(self, beats, stall_rate=0.0, flush_rate=0.0, gap_rate=0.0):
+        """Offer beats in order, each held until an advancing cycle takes it,
+        with idle cycles between any two beats at gap_rate. After a flush the
+        planes of an atom that has entered in part are not offered."""
         pending = deque(beats)
         while pending:
             advance = int(self.rng.random() >= stall_rate)
             flush = int(self.rng.random() < flush_rate)
+            if not flush and self.rng.random() < gap_rate:
+                await self.step(advance=advance)
+                continue
             if await self.step(pending[0], advance, flush):
                 pending.popleft()
+            elif flush:
+                while pending and pending[0].plane != 0:
+                    pending.popleft()
 
     async def drain(self, stall_rate=0.0):
         waited = 0
@@ -308,17 +317,18 @@ async def test_random_with_stalls(dut):
 
 
 @cocotb.test()
-async def test_single_planes(dut):
-    """Beats of any plane in any order with any last flag; the datapath keeps
-    no state between beats."""
+async def test_gaps_and_last(dut):
+    """Idle advancing cycles between any two beats, also inside an atom, and
+    any last flag on any plane: an atom's weights are formed once and held
+    from its plane 0 to its plane 3."""
     bench = CalcBench(dut, seed=0x5C03)
     await bench.begin()
     rng = bench.rng
     beats = []
-    for _ in range(600):
+    for _ in range(150):
         atom = random_atom(rng, edge_rate=0.5)
-        beats.append(Beat(atom, rng.randrange(4), bool(rng.getrandbits(1))))
-    await bench.run(beats, stall_rate=0.2)
+        beats += [Beat(atom, plane, bool(rng.getrandbits(1))) for plane in range(4)]
+    await bench.run(beats, stall_rate=0.2, gap_rate=0.3)
     await bench.drain()
     assert bench.checked == len(beats)
 
@@ -405,3 +415,27 @@ async def test_reset_mid_stream(dut):
         await bench.run(atom_beats(random_atom(rng)))
         await bench.drain()
     assert bench.checked >= 40
+
+
+@cocotb.test()
+async def test_flush_then_atom(dut):
+    """A flush with an atom's planes at every position of the pipeline, after
+    a whole atom or a part of one, and the next atom's plane 0 offered in the
+    cycle after the flush."""
+    bench = CalcBench(dut, seed=0x5C08)
+    await bench.begin()
+    rng = bench.rng
+    offered = 0
+    for wait in range(18):
+        for cut in range(1, 5):
+            beats = atom_beats(random_atom(rng)) + atom_beats(random_atom(rng))[:cut]
+            await bench.run(beats)
+            for _ in range(wait):
+                await bench.step(advance=1)
+            await bench.step(advance=rng.getrandbits(1), flush=1)
+            await bench.run(atom_beats(random_atom(rng)))
+            offered += len(beats) + 4
+    await bench.drain()
+    assert bench.checked == offered - bench.flushed
+    assert bench.flushed >= 200, f"only {bench.flushed} beats were in flight at the flushes"
+    dut._log.info("beats checked %d, flushed %d", bench.checked, bench.flushed)

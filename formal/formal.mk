@@ -28,7 +28,7 @@ FORMAL_RUNS := \
   vmd_spread-bank_b8 \
   vmd_spread-hold_b8 \
   vmd_spread_calc-flow \
-  vmd_spread_calc-plane \
+  vmd_spread_calc-operands \
   vmd_spread_calc-cover \
   vmd_spread_weights-weights \
   vmd_spread_weights-bounds \

@@ -1,6 +1,7 @@
-# Plane outer product with free inputs in every cycle, free advance and y
-# and z weights within the bounds proved of the weight stage. The plane
-# value is cut, so it takes any value. Every task is bounded at depth 9 unless
+# Plane outer product with free inputs in every cycle, free advance and
+# explicit y and z weights within the bounds proved of the weight stage,
+# which the row and point stages read as they multiply. The plane value is
+# cut, so it takes any value. Every task is bounded at depth 9 unless
 # noted: seven advancing stages, the cycle that checks the output and one more.
 # The bound tasks prove that each half of every explicit product is at most
 # its operand half shifted left by 14, or by 15 for the middle weight, at

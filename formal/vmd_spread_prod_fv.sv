@@ -31,27 +31,25 @@ module vmd_spread_prod_fv (
   input logic [CHARGE_W-1:0] in_magnitude;
   input logic in_negative;
   input logic [W_W-1:0] in_weight_x;
-  input logic [SPREAD_ORDER*W_W-1:0] in_weights_y;
+  input logic [EXPLICIT*W_W-1:0] in_weights_y;
   input logic in_remainder_two_y;
-  input logic [SPREAD_ORDER*W_W-1:0] in_weights_z;
+  input logic [EXPLICIT*W_W-1:0] in_weights_z;
   input logic in_remainder_two_z;
 
   // ==========================================================================
   // Weights of the y and z axes
   // ==========================================================================
 
-  // Bounds proved of the weight stage
-  function automatic logic weights_bounded(input logic [SPREAD_ORDER*W_W-1:0] weights,
-                                           input logic remainder_two);
-    logic [W_W-1:0] middle;
-    middle = remainder_two ? weights[W_W+:W_W] : weights[2*W_W+:W_W];
+  // Bounds proved of the weight stage's explicit weights, which arrive
+  // W(0) lowest, then the middle one and W(3)
+  function automatic logic weights_bounded(input logic [EXPLICIT*W_W-1:0] weights);
     weights_bounded = weights[0+:W_W] >> OUTER_BOUND_W == '0 &&
-        weights[3*W_W+:W_W] >> OUTER_BOUND_W == '0 && middle >> MIDDLE_BOUND_W == '0;
+        weights[W_W+:W_W] >> MIDDLE_BOUND_W == '0 && weights[2*W_W+:W_W] >> OUTER_BOUND_W == '0;
   endfunction
 
   always_comb begin
-    assume (weights_bounded(in_weights_y, in_remainder_two_y));
-    assume (weights_bounded(in_weights_z, in_remainder_two_z));
+    assume (weights_bounded(in_weights_y));
+    assume (weights_bounded(in_weights_z));
   end
 
   // ==========================================================================

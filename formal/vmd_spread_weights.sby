@@ -2,9 +2,11 @@
 # cycle and free advance. The scaled fraction is cut, so T takes any value,
 # and the cube multipliers are kept. Both tasks are bounded at depth 9:
 # seven advancing stages, the cycle that checks the output and one more.
-# The weights task proves that the four weights sum to exactly 2^16. The
-# bounds task proves that the outer weights stay below 2^14 and the explicit
-# middle weight below 2^15, which the product stage assumes.
+# The weights task proves that the four weights after seven stages, which
+# the x axis uses, sum to exactly 2^16. The bounds task proves that the
+# explicit weights after six stages, which the y and z axes use, stay below
+# 2^14 for the outer ones and below 2^15 for the middle one, as the product
+# stage assumes.
 
 [tasks]
 weights

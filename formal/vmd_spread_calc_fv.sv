@@ -5,8 +5,9 @@
 // Two atoms with free fractions, charges and grid sizes enter as planes 0 to
 // 3 each, in order, with advance, idle cycles and flush pulses free. A flush
 // ends the atom in progress, and the next beat offered is the next atom's
-// plane 0. Every beat is followed by its entry step, counted in advancing
-// cycles, so the harness knows its position without reading the design.
+// plane 0. The number of every beat moves through the harness's own pipeline
+// of positions, so the harness knows where each beat is without reading the
+// design.
 
 `ifndef FV_LATENCY
 `define FV_LATENCY 15
@@ -142,8 +143,8 @@ module vmd_spread_calc_fv (
   // Beats in flight
   // ==========================================================================
 
-  // The harness's own pipeline of beat numbers: every beat moves one position
-  // per advancing cycle, and a flush drops them all. Position k is entry k - 1.
+  // Every beat moves one position per advancing cycle, and a flush drops
+  // them all. Entry k - 1 holds the beat at position k.
   logic [OUT_POS-1:0] ghost_valid_reg;
   logic [OUT_POS-1:0][2:0] ghost_beat_reg;
 

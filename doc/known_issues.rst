@@ -29,7 +29,8 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          68 ps (large) by the synthesis estimate         both builds lie in force pipeline logic that did not change in
                                                          release 1.4, the energy sum of the small build and a dispersion
                                                          lane's Horner step of the large build, each within the one-add
-                                                         rule. The spread unit alone estimates 25 ps. The unit layouts have
+                                                         rule. The spread unit alone estimates 8 ps (small) and 17 ps
+                                                         (large, ``make synth-<build>-vmd_spread``). The unit layouts have
                                                          at least 278 ps of setup slack at the slow corner
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
@@ -92,9 +93,6 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          LOAD_ATOMS or BUILD_LIST behind a spread wait   grid unit that never takes a beat holds them without a bound. The
          for the grid unit without a bound               Interface Specification, section 8.8, makes taking every beat a
                                                          rule for the system
-   K34   the spread datapath forms the weights of all    about 40,000 cells in the small build. A time-shared weight unit
-         three axes again for every beat                 would need a quarter of them, but every beat stays an independent
-                                                         function of its inputs, which keeps the datapath free of state
    K35   the spread unit has no testbench of its own     it is tested at the top level (``top_spread``, ``top_spread_full``),
                                                          by its bound checker and by its proofs, and its datapath by
                                                          ``spread_calc``. Its control mutants run ``top_spread``

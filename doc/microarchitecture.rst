@@ -1198,17 +1198,17 @@ sub-modules are given in the following table.
 
 .. table:: Spread unit sub-modules
 
-   ========================  ==============================================================
+   ========================  ====================================================================
    Module                    Contents
-   ========================  ==============================================================
+   ========================  ====================================================================
    ``vmd_spread``            two job slots, beat sequencer, ``done`` and ``idle``
    ``vmd_spread_read``       window of eight atoms, bank requests, reorder slots
-   ``vmd_spread_calc``       input register, three axis weight units, product, delays
-   ``vmd_spread_weights``    u = K f, T and A, cubes, the four weights, R, grid point
+   ``vmd_spread_calc``       input register, weight unit feed, held weight sets, product, delays
+   ``vmd_spread_weights``    u = K f, T and A, cubes, the four weights, R, the four grid points
    ``vmd_spread_prod``       the three product levels of one plane, sign select
    ``vmd_spread_remainder``  a whole minus three parts, used by weights and products
    ``vmd_spread_out``        two-entry output buffer, stream rules, closing beat
-   ========================  ==============================================================
+   ========================  ====================================================================
 
 14.1 Jobs
 ---------
@@ -1247,12 +1247,17 @@ and the window then stops until it is delivered.
 -------------
 
 Every beat carries its atom's position and charge, its plane, its job's grid
-and a last flag through ``vmd_spread_calc``, whose registers all move on
-``advance`` and hold otherwise. Each beat is computed alone, so the weights of
-all three axes are formed again for every plane. The datapath has a latency
-of 15 advancing cycles: one input register, seven weight stages and seven
-product stages. No stage holds more than one 16 x 16 partial product or one
-32-bit add. The following table gives the stages.
+and a last flag into ``vmd_spread_calc``, whose registers all move on
+``advance`` and hold otherwise. The four planes of an atom enter in order, and
+the datapath forms the atom's weights once. Plane 0 loads the atom's fields
+into the input register, and one weight unit takes the x axis in that cycle
+and the y and z axes in the next two advancing cycles, so the unit is busy in
+three of every four cycles while beats flow. Planes 1 to 3 must carry the
+fields of plane 0, which the sequencer ensures and the datapath checker
+asserts. The datapath has a latency of 15 advancing cycles: one input
+register, seven weight stages and seven product stages. No stage holds more
+than one 16 x 16 partial product or one 32-bit add. The following table gives
+the stages, with a beat's position counted from 1 in the input register.
 
 .. table:: Spread datapath stages
 
@@ -1260,15 +1265,43 @@ product stages. No stage holds more than one 16 x 16 partial product or one
    Stages   Work
    =======  ==============================================================
    1        input register, charge magnitude and sign
-   2 to 8   per axis, in order: K x f in two partial products, their sum
-            with g, T and A, the squares, the cube partial products and the
-            first point, the cubes, the explicit weights by a multiply with
-            the reciprocal of 6, the remainder weight and the wrapped points
+   2 to 8   for one axis, in order: K x f in two partial products, their
+            sum with g, T and A, the squares and the starts of the four
+            points, the cube partial products and the wrapped points, the
+            cubes, the explicit weights by a multiply with the reciprocal of
+            6, the remainder weight
    9 to 15  in order: cx, the partial products along y, their sums, the
             remainder along y, the partial products along z, their sums, the
             remainder along z with both signs of every value and the sign
             select
    =======  ==============================================================
+
+The products read the weights from sets that hold one atom's weights and
+points. A set is loaded as plane 0 passes one position and read by the four
+planes at the next, so the following atom's plane 0 can replace it only in
+the cycle in which the last plane reads it, also when that atom follows at
+once. The x axis needs all four weights, which the unit gives after seven
+stages. The y and z axes need only the three explicit weights and R, which
+the unit gives after six, so the y pass, one cycle behind x, is ready as
+plane 0 reaches the products and the latency stays at 15. The following table
+gives the sets.
+
+.. table:: Weight sets of an atom
+
+   =============  ====================================  ===========  ====================  ===========
+   Set            Contents                              Loaded at    From                  Read at
+   =============  ====================================  ===========  ====================  ===========
+   x              ``Wx(1)`` to ``Wx(3)``, ``px(1)`` to  position 8   unit, seven stages    position 8
+                  ``px(3)``
+   y              explicit weights, ``Ry``, ``py(0)``   position 8   unit, six stages      position 9
+   z, first copy  explicit weights, ``Rz``, ``pz(0)``   position 9   unit, six stages      position 11
+   z              the first copy                        position 11  first copy            position 12
+   =============  ====================================  ===========  ====================  ===========
+
+Plane 0 takes ``Wx(0)`` and ``px(0)`` straight from the unit, because the x
+set is loaded in its own cycle. A flush clears only the valid and start bits.
+The sets and the unit keep stale values, which no later plane reads, because
+an atom loads every set before its planes reach it.
 
 Rounding to nearest divides by 6 without a divider. The outer weights are
 ``floor((x + 3) / 6)`` with ``x`` the cube shifted right by 32, formed as a

@@ -258,8 +258,10 @@ specification.
    ``spread_calc``                beats of every mix of fractions 0 and 2^32 - 1, T at 0, below 0.036,
                                   2^15 - 1 and 2^15, grid sizes 8, 13, 511 and 512 and charges 0, 1, -1,
                                   32,767 and -32,768, a few thousand random beats with ``advance`` low at
-                                  random, planes in any order, flush pulses in traffic and in the cycle
-                                  of an input, reset in mid-stream, each beat against the model
+                                  random, idle cycles between any two planes and any last flag, flush
+                                  pulses in traffic and in the cycle of an input, a flush with an atom at
+                                  every position followed at once by the next atom, reset in
+                                  mid-stream, each beat against the model
    =============================  =======================================================================
 
 The ``halo_import`` bench serves both read streams with random latency and
@@ -723,20 +725,26 @@ assertions that check them in simulation are given in the following table.
        ``tlast`` until it is transferred.
      - ``a_reset_quiet``, ``a_valid_hold``, ``a_beat_stable``
      - spread unit: ``a_reset_quiet``, ``a_beat_hold``
-   * - Charge sum of an atom, in pieces. The four weights of an axis sum to
-       exactly 2^16. With the product multipliers cut, the four rows of a
+   * - Charge sum of an atom, in pieces. The four weights of the x axis sum
+       to exactly 2^16, and the explicit weights of the y and z axes stay
+       within bounds. With the product multipliers cut, the four rows of a
        plane sum to exactly its plane value and the four values of a row to
        exactly plus or minus the row, by the sign of q, given bounds on the
-       products that are proved with the multipliers in place. Each plane
-       reaches the products with ``|q|``, the sign of q and the x weight of
-       its own plane, and exactly four beats leave the datapath, the last one
-       the latency after the last plane. The plane value is the product of
-       ``|q|`` and that weight, so the 64 values sum to ``q x 2^16``.
+       products that are proved with the multipliers in place. The weight
+       unit is fed each axis of an atom in turn, and every plane of the atom
+       reaches the products with ``|q|``, the sign of q, the x weight of its
+       own plane from one output of the unit and the y and z weights of its
+       atom, also when the next atom follows at once or a flush ends an atom.
+       Exactly the beats that entered and were not flushed leave, each the
+       latency after its entry. The plane value is the product of ``|q|`` and
+       the x weight, so the 64 values sum to ``q x 2^16``.
      - ``a_weight_sum``, ``a_weight_bounds``, ``a_row_bound``,
        ``a_point_bound``, ``a_row_value_bound``, ``a_point_value_bound``,
-       ``a_row_sum``, ``a_column_sum``, ``a_plane_operands``,
-       ``a_four_beats``, ``a_no_fifth``
-     - spread datapath: ``a_charge_sum``, ``a_value_range``
+       ``a_row_sum``, ``a_column_sum``, ``a_feed``, ``a_plane_operands``,
+       ``a_row_weights``, ``a_point_weights``, ``a_index``, ``a_presented``,
+       ``a_busy``
+     - spread datapath: ``a_charge_sum``, ``a_value_range``,
+       ``a_plane_order``, ``a_atom_fields``
 
 The grant bound is stated for the one-cycle allocation, in which a grant is
 taken in the cycle it is given. The same bound of ``NUM_PIPES - 1`` refusals
@@ -786,14 +794,24 @@ multipliers in place did not finish in 900 seconds with any of the engines,
 nor on the product stage alone. Every remainder is taken modulo its width, so
 a sum with free products holds only modulo that width, and the value tasks
 therefore assume bounds that the bound tasks prove with the multipliers in
-place, from the first filled state of the pipeline with ``advance`` high. Two
-steps are not proved by a solver: that the plane value is the product of its
-two operands, which is the multiplier itself, and that the four planes of one
-atom carry weights of one fraction and grid size, which holds because the
-datapath has no state between beats. The datapath checker's ``a_charge_sum``
-checks the whole sum of every atom in every simulation. The spread datapath
+place, from the first filled state of the pipeline with ``advance`` high. One
+step is not proved by a solver: that the plane value is the product of its two
+operands, which is the multiplier itself. The datapath holds one set of
+weights per atom, so the operands task of ``vmd_spread_calc`` proves, with
+the weight unit's outputs cut, that the four planes of an atom take their x
+weights from the one output of the unit that followed the atom's x fraction
+and grid size. It runs two atoms with free fields, idle cycles and flush
+pulses, and holds ``advance`` high, because every register of the datapath
+other than the valid and start bits is written only with ``advance``. With
+``advance`` free the solver's time doubled with every step and passed ten
+minutes at step 18. The flow task keeps ``advance`` free. The datapath
+checker's ``a_charge_sum`` checks the whole sum of every atom in every
+simulation, and ``a_plane_order`` and ``a_atom_fields`` check that the planes
+of an atom enter in order with the fields of its plane 0. The spread datapath
 tasks are bounded, each at the depth that fills its pipeline and checks the
-filled state, which the clocked assertions of this flow check one step late.
+filled state, which the clocked assertions of this flow check one step late,
+and those of ``vmd_spread_calc`` at depth 26, which takes both atoms through
+the whole pipeline.
 
 The engine proof also proves that no spread is taken while a LOAD_ATOMS or a
 BUILD_LIST executes.
@@ -807,10 +825,10 @@ are complete. The spread datapath tasks are bounded at the depths given. The
 results and times of the first seventeen rows are those of the ``make formal``
 step of one clean-clone run of ``.ci/run`` on the RTL of release 1.3, all
 seventeen tasks eight at a time on a machine shared with layout and test jobs.
-Those of the spread rows come from one ``make formal`` of all 35 tasks in a
-clean clone of the release 1.4 tree, eight at a time on a loaded machine, in
-which every task passed. The times are the process times that SymbiYosys
-reports.
+Those of the spread rows come from the RTL that forms each atom's weights
+once, each task run by its own ``make formal-<job>-<task>`` target, one to
+three at a time on a loaded machine, and every task passed. The times are the
+process times that SymbiYosys reports.
 
 .. table:: Proof tasks
 
@@ -834,21 +852,21 @@ reports.
    vmd_scatter cover_b2               6           smtbmc, Yices       all 6 covers reached, last in step 12  1
    vmd_list_builder_pack capacity_b4  7           smtbmc, Bitwuzla    proved, k-induction at depth 4         41
    vmd_list_builder_pack entries_b4   8           smtbmc, Bitwuzla    proved, k-induction at depth 4         88
-   vmd_spread bank_b8                 10          abc pdr             proved                                 9
-   vmd_spread hold_b8                 11          abc pdr             proved                                 73
-   vmd_spread_weights weights         12          smtbmc, Bitwuzla    proved to depth 9                      16
-   vmd_spread_weights bounds          12          smtbmc, Bitwuzla    proved to depth 9                      1
+   vmd_spread bank_b8                 10          abc pdr             proved                                 5
+   vmd_spread hold_b8                 11          abc pdr             proved                                 44
+   vmd_spread_weights weights         12          smtbmc, Bitwuzla    proved to depth 9                      15
+   vmd_spread_weights bounds          12          smtbmc, Bitwuzla    proved to depth 9                      0
    vmd_spread_weights cover           12          smtbmc, Bitwuzla    all covers reached                     0
-   vmd_spread_prod row_bound          12          smtbmc, Bitwuzla    proved to depth 4                      35
-   vmd_spread_prod point_bound        12          smtbmc, Bitwuzla    proved to depth 7                      125
+   vmd_spread_prod row_bound          12          smtbmc, Bitwuzla    proved to depth 4                      29
+   vmd_spread_prod point_bound        12          smtbmc, Bitwuzla    proved to depth 7                      116
    vmd_spread_prod row_value          12          smtbmc, Yices       proved to depth 5                      0
-   vmd_spread_prod point_value        12          smtbmc, Yices       proved to depth 8                      1
+   vmd_spread_prod point_value        12          smtbmc, Yices       proved to depth 8                      3
    vmd_spread_prod rows               12          smtbmc, Yices       proved to depth 9                      27
-   vmd_spread_prod column_0 to _3     12          smtbmc, Yices       proved to depth 9, one task each       78 to 133
+   vmd_spread_prod column_0 to _3     12          smtbmc, Yices       proved to depth 9, one task each       82 to 165
    vmd_spread_prod cover              12          smtbmc, Yices       all covers reached                     0
-   vmd_spread_calc plane              12          smtbmc, Bitwuzla    proved to depth 14                     0
-   vmd_spread_calc flow               12          smtbmc, Bitwuzla    proved to depth 22                     0
-   vmd_spread_calc cover              12          smtbmc, Bitwuzla    all covers reached                     1
+   vmd_spread_calc operands           12          smtbmc, Bitwuzla    proved to depth 26                     62
+   vmd_spread_calc flow               12          smtbmc, Bitwuzla    proved to depth 26                     3
+   vmd_spread_calc cover              12          smtbmc, Bitwuzla    all 3 covers reached, last in step 24  2
    =================================  ==========  ==================  =====================================  ========
 
 The cover tasks show that the proofs are not vacuous. A bank refuses a grant,
@@ -1296,7 +1314,7 @@ picoseconds and times in minutes, synthesis included.
    vmd_reduce              small build  6,375    0       688.4     48.1     1609.2    22.3     0      2.4      pass
    vmd_halo_import         small build  12,025   8       1065.1    39.9     1372.9    19.9     0      2.0      pass
    vmd_list_builder        small build  162,034  24      454.2     31.6     1168.1    15.6     0      6.1      pass
-   vmd_spread              small build  52,527   0       338.3     44.2     1369.3    20.9     0      2.2      pass
+   vmd_spread              small build  41,629   0       342.4     41.4     1393.5    17.8     0      3.5      pass
    ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
 
 The M4 obstruction of the ``fakeregfile`` macros leaves a strip open between
@@ -1307,11 +1325,30 @@ strip, which gave 1,292 violations in the DMA and 4,570 in the scatter unit.
 its pins lie midway between M5 tracks, and blocks M5 over the open strip. The
 wiring check finds no fault in any unit.
 
-The spread unit's worst setup path at the slow corner runs inside the z-axis
-weights, from a cube register to an outer weight register, and its worst hold
-path at the fast corner from a read row register to the ``rd_row`` output.
-Synthesis of the unit alone gave 46,570 cells and 6,945 registers and
-estimated 25 ps of setup slack. The descriptor engine's worst setup path runs
+The spread unit's worst setup path at the slow corner runs inside the weight
+unit, from a cube register to an outer weight register, and its worst hold
+path at the fast corner from the ``done`` register to its output. The unit
+forms each atom's weights once, with one weight unit for the three axes. Its
+synthesis alone is given in the following table, with the setup slack that
+synthesis estimates for layout, and with that of the earlier datapath, which
+had a weight unit for each axis and formed the weights again for every beat.
+That datapath's layout had 52,527 cells, 338.3 ps of setup slack at the slow
+corner and 20.9 ps of hold slack at the fast one.
+
+.. table:: Synthesis of the spread unit alone
+
+   ===========  ==================  =======  =========  ==========  ============  ===============================
+   Build        Datapath            Cells    Registers  Area (um2)  Slack (ps)    Make target
+   ===========  ==================  =======  =========  ==========  ============  ===============================
+   small build  weights every beat  46,570   6,945      6,641.2     25            ``make synth-small-vmd_spread``
+   small build  weights once        36,415   5,778      5,198.0     8             ``make synth-small-vmd_spread``
+   large build  weights every beat  48,185   6,992      6,884.5     3             ``make synth-large-vmd_spread``
+   large build  weights once        38,001   5,819      5,453.3     17            ``make synth-large-vmd_spread``
+   ===========  ==================  =======  =========  ==========  ============  ===============================
+
+The saving is 10,155 cells (22%) in the small build. The per-beat product
+stages, whose 31 partial products form the sixteen values of every beat, hold
+most of the remaining cells. The descriptor engine's worst setup path runs
 from the ``desc_data`` input into the fetch stage's word register.
 
 Every row comes from the unit's own ``pnr-<unit>`` target, run two at a time
@@ -1328,12 +1365,14 @@ import unit keeps its 32-beat index buffer in eight
 of release 1.3, laid out one at a time with two cores each on a machine
 shared with test jobs. The list builder is laid out flat at the small build's
 size with its cell RAM in 16 ``fakeregfile_128x64`` macros and its output
-buffer in eight ``fakeregfile_64x64`` macros. The spread unit, atom store,
-descriptor engine and register block rows come from the RTL of release 1.4,
-with charge spreading, laid out two at a time with two cores each on a
-machine shared with test jobs, the descriptor engine beside the full-size
-synthesis. The spread unit is laid out flat with the small build's 8 banks
-and holds no macro. ``make pnr`` was not run in one piece. The
+buffer in eight ``fakeregfile_64x64`` macros. The atom store, descriptor
+engine and register block rows come from the RTL of release 1.4, with charge
+spreading, laid out two at a time with two cores each on a machine shared
+with test jobs, the descriptor engine beside the full-size synthesis. The
+spread unit row comes from the RTL that forms each atom's weights once, laid
+out with two cores on a machine shared with test and proof jobs. The spread
+unit is laid out flat with the small build's 8 banks and holds no macro.
+``make pnr`` was not run in one piece. The
 ideal-timing column of the hold buffer table comes from the same targets run
 with the release 1.0 constraints.
 
@@ -1381,7 +1420,7 @@ for the layouts of section 7.1 are given in the following table.
    vmd_reduce              proved  9
    vmd_halo_import         proved  4
    vmd_list_builder        proved  53
-   vmd_spread              proved  24
+   vmd_spread              proved  20
    ======================  ======  ========
 
 The flat netlist of the force pipeline could not be proved. Two attempts

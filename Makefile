@@ -383,7 +383,8 @@ PNR_SIZE_vmd_scatter   := 4 banks
 # through synthesis and layout, so that each is proved alone
 PNR_KEPT_vmd_force_pipe := vmd_pipe_geom vmd_kernel_lane vmd_kernel_lane_step vmd_pipe_kmul \
                            vmd_pipe_force vmd_pipe_virial vmd_pipe_isum vmd_pipe_acc64 \
-                           vmd_pipe_lanesum vmd_pipe_delay vmd_type_table vmd_ram_1rw
+                           vmd_pipe_lanesum vmd_pipe_delay vmd_pipe_groups vmd_type_table \
+                           vmd_ram_1rw
 
 pnr_module = $(lastword $(subst -, ,$(1)))
 pnr_build  = $(if $(findstring -,$(1)),$(call unit_build,$(1)),small)

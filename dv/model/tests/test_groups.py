@@ -8,7 +8,7 @@ from dataclasses import replace
 import numpy as np
 import pytest
 
-from vmd_model import halo, image, model, numeric, reference, scenario, tables
+from vmd_model import halo, image, model, numeric, reference, scenario
 from vmd_model import system as water
 
 from test_model import Bench

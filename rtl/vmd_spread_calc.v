@@ -50,8 +50,8 @@ module vmd_spread_calc (
   // Advancing cycles from a beat taken to the beat presented, 15 in all. The
   // weight unit takes the x axis with plane 0 in the input register and y
   // and z in the next two advancing cycles. Plane 0 then finds the x weights
-  // at the product input (position 8), the explicit y weights one position
-  // earlier and the explicit z weights at position 9.
+  // of the seventh stage and the explicit y weights of the sixth at the
+  // product input (position 8), and the explicit z weights at position 9.
   localparam WEIGHTS_LAT = 7;
   localparam PROD_LAT = 7;
   localparam CALC_LAT = 1 + WEIGHTS_LAT + PROD_LAT;

@@ -1132,11 +1132,10 @@ read ahead while earlier runs are in flight, so back-to-back runs leave at most
 predecessor is not a RUN_PAIRS, waits until every earlier descriptor has
 finished its effect on the atom store, the tables and the accumulators.
 STORE_FORCES waits until every earlier pair has been added to its accumulator.
-EXPORT_FORCES and IMPORT_FORCES follow the same rule, and STORE_GROUPS waits
-until every earlier pair has been added to the group sums. A RUN_PAIRS after
-a STORE_GROUPS waits until the STORE_GROUPS has completed. A RUN_PAIRS after either
+EXPORT_FORCES and IMPORT_FORCES follow the same rule. A RUN_PAIRS after either
 of them waits until it has completed, so no pair is in flight while an import
-adds. A BUILD_LIST runs alone. It waits until every earlier descriptor has
+adds. STORE_GROUPS waits until every earlier pair has been added to the group
+sums, and a RUN_PAIRS after it waits until it has completed. A BUILD_LIST runs alone. It waits until every earlier descriptor has
 completed, and every later descriptor waits until the build has completed, so
 no run, load, store, export or import overlaps a build. FENCE also waits until
 every write has its response. It then adds the number of descriptors completed
@@ -1384,8 +1383,10 @@ other. The sampled step is LOAD_ATOMS, SPREAD_CHARGES, RUN_PAIRS with
 ``clear`` and FENCE. Steps that are not sampled run without ``groups``.
 
 A STORE_GROUPS takes at most 20 x ``NUM_PIPES`` + 64 cycles from the cycle
-in which every earlier pair has been added to the cycle of its last write
-beat, while the write channel is ready. A RUN_PAIRS with ``groups`` has the
+in which it is taken, once every earlier pair has been added, to the cycle of
+its last write beat, while the write channel is ready. With the block idle,
+that interval lies inside the one from the arrival of the descriptor's ring
+beat to its last write beat. A RUN_PAIRS with ``groups`` has the
 same timing as without it.
 
 9. Errors, abort and interrupt
@@ -1478,8 +1479,9 @@ an error, clears the force accumulators, the energy and virial totals, the
 group sums,
 ``ERR_CAUSE``, ``ERR_ADDR`` and ``STATUS.STOPPED``, sets ``IRQ_STATUS`` bit 2 and
 returns to idle. Ring registers written while ``ABORT_BUSY`` is set are kept and
-honoured once it clears. A write burst already addressed when the abort arrives
-is completed with its strobes low.
+honoured once it clears. The beats of a write burst already addressed when the
+abort arrives are sent with their strobes low, except that a beat already
+presented is held unchanged until it is accepted.
 
 An abort stops the spread unit's reads at once and drops its queued
 SPREAD_CHARGES and every beat not yet presented on ``m_axis_grid``. A beat

@@ -213,6 +213,6 @@ in the following table.
           conversion gives MAX against MAX + C                                      electrostatic lane energy with no rounding of their own            ``top_groups`` near_coincident_pairs_at_the_floor
    DR-G2  each of the four slice loops needs its own ten-way selection,   low       the figures are restated, and STORE_GROUPS reads sum by sum, each  ``make synth`` cell and register counts of the force pipeline and the
           the carried group data add about 300 flops per pipeline, and              sum from every pipeline before the next, into one running total    reduction unit before and after (Verification, section 7);
-          a read-out of every sum of one pipeline before the next would                                                                                ``top_groups_store`` store_groups_cycles and store_groups_read_out_time;
-          need twenty running totals in the reduction unit                                                                                             ``reduce`` unit test of the read-out time
+          a read-out of every sum of one pipeline before the next would                                                                                ``top_groups_store`` store_groups_read_out_time; ``top_groups_full_large``
+          need twenty running totals in the reduction unit                                                                                             groups_reduced_box_large; ``reduce`` test_group_readout
    =====  ==============================================================  ========  =================================================================  ==========================================================================

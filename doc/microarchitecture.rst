@@ -412,9 +412,9 @@ gather.
 
 A pipeline takes ``issue_valid``, ``issue_meta`` and ``atom_rec`` in the same
 cycle. An i entry loads the i register selected by the list tag with the
-record's position, type and charge and the atom index, and produces no
-contribution. A j entry takes the position, type, charge and index of the i
-register of its list tag into the first stage and carries them with it. The i
+record's position, type, charge and group and the atom index, and produces no
+contribution. A j entry takes the position, type, charge, group and index of
+the i register of its list tag into the first stage and carries them with it. The i
 register is selected from ``issue_meta`` as the entry is registered, and an i
 entry of the same tag that is still in the first stage is forwarded from its
 record. A bubble produces no j contribution and closes the list of its tag.
@@ -452,6 +452,7 @@ stages are given in the following table.
    27, 28    ``qi x qj``
    29 to 32  lane products with C6, C12 and ``qi x qj``, shifted and limited
    33 to 36  lane sums, force scalar at stage 35 and energy at stage 36
+   33 to 35  group sums, low slices exact at stage 34 and high at stage 35
    36 to 41  force components at stage 39, negated j force at stage 41
    40 to 43  virial products
    43, 44    local i sums, i total pushed at stage 44
@@ -529,6 +530,42 @@ lookup and a saturated force.
 Table and type writes (``table_wr_*``, ``type_wr_*``) arrive only while the
 pipeline is empty. Slots 0 and 4 go to the dispersion lane, 1 and 5 to the
 repulsion lane, and 2, 3, 6 and 7 to the electrostatic lane.
+
+8.4 Group sums
+--------------
+
+Stage 1 forms the group pair index from the groups of the i register and of
+the record. It travels down the pipeline with the pair's ``groups`` enable,
+which is the run set's ``groups`` bit for a pair and zero for an i entry or a
+bubble, and is decoded to one bit per group pair into a register of stage 33.
+In that stage the lane sum's first energy registers hold the low halves of
+the dispersion plus repulsion sum (modulo 2^64) and of the electrostatic lane
+energy, and in stage 34 their high halves. The group path thus branches off
+the lane sum and never delays the potential energy, the force or the
+contributions.
+
+``vmd_pipe_groups`` holds the twenty sums in flops, each as a low and a high
+32-bit slice. Each energy has one adder per slice, shared by its ten sums, and
+each of the four slice loops selects its operand from the ten sums with its
+own one-hot decode. The low slice adds in the pair's cycle and registers its
+carry, and the high slice of the same sum adds the high half and the carry one
+cycle later, as in ``vmd_pipe_acc64``. Every loop thus holds one ten-way
+selection and one 32-bit add. Two consecutive pairs of one group pair need no
+forwarding, because each slice reads its own result of the cycle before. A
+pair's energies are exact in the sums ``GROUP_LAT`` (35) cycles after its
+input, nine cycles before its j contribution leaves the pipeline.
+
+A clear zeroes what a sum held at the end of the cycle (``group_rd_clear`` the
+sum named by ``group_sel``, ``group_clear`` all of them). An addend or a carry
+that reaches the sum in the same cycle still lands on the cleared sum, so no
+energy is lost, although the engine never lets the two meet. ``group_value``
+registers the held value of ``group_sel`` before any clear of that cycle.
+Reset zeroes every sum, carry and pending decode.
+
+The sums, the high slices' decode, the carries and the read register take
+1,356 flops, and the group bits of the i registers, the index and enable
+carried from stage 1 and the stage 33 decode about 170 more. Synthesis of the
+pipeline alone counted 1,529 more registers than without the group sums.
 
 9. Scatter and accumulation
 ===========================

@@ -1302,7 +1302,7 @@ picoseconds and times in minutes, synthesis included.
    ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
    Unit                    Size         Cells    Macros  WC setup  WC hold  BC setup  BC hold  DRC    Minutes  Result
    ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
-   vmd_force_pipe          small build  166,822  10      359.0     22.9     1306.7    13.6     0      13.4     pass
+   vmd_force_pipe          small build  173,514  10      324.4     21.4     1250.8    14.9     0      5.2      pass
    vmd_list_streamer       small build  135,069  0       554.0     21.5     1265.4    14.2     0      11.1     pass
    vmd_scatter             4 banks      58,740   48      716.1     32.6     1261.9    20.6     0      4.9      pass
    vmd_dma                 small build  65,111   16      462.1     23.8     1246.3    18.6     0      3.6      pass
@@ -1354,8 +1354,9 @@ from the ``desc_data`` input into the fetch stage's word register.
 Every row comes from the unit's own ``pnr-<unit>`` target, run two at a time
 with two cores each (``PNR_CORES=2``) on a shared eight-core machine, so the
 times depend on its load. The force pipeline row was run alone with four
-cores (``PNR_CORES=4``) on the RTL with the skewed-box geometry (``PIPE_LAT``
-of 44), with its sub-modules kept (section 7.2). Both gather scheduler rows
+cores (``PNR_CORES=4``) on the RTL of release 1.5 with the group sums, with
+its sub-modules kept (section 7.2), while test jobs loaded the machine.
+Synthesis estimated 6 ps of setup slack for it. Both gather scheduler rows
 were run on the RTL whose drain wait follows that ``PIPE_LAT``. The list
 streamer and reduction unit did not change for triclinic boxes and were rerun
 with the new port timing. The scatter unit and halo import unit rows come
@@ -1377,10 +1378,10 @@ ideal-timing column of the hold buffer table comes from the same targets run
 with the release 1.0 constraints.
 
 The force pipeline keeps its sub-modules through synthesis and layout, so
-that its routed netlist can be proved module by module. The same RTL laid out
-flat and with the modules kept is compared in the following table. Slacks are
-in picoseconds and times in minutes. Synthesis estimated 15 ps of setup slack
-flat and 26 ps with the modules kept.
+that its routed netlist can be proved module by module. The RTL before the
+group sums, laid out flat and with the modules kept, is compared in the
+following table. Slacks are in picoseconds and times in minutes. Synthesis
+estimated 15 ps of setup slack flat and 26 ps with the modules kept.
 
 .. table:: Force pipeline layout, flat and with kept modules
 
@@ -1408,7 +1409,7 @@ for the layouts of section 7.1 are given in the following table.
    ======================  ======  ========
    Unit                    Result  Time (s)
    ======================  ======  ========
-   vmd_force_pipe          proved  189
+   vmd_force_pipe          proved  94
    vmd_list_streamer       proved  84
    vmd_scatter             proved  31
    vmd_dma                 proved  15
@@ -1429,12 +1430,12 @@ points undecided in the partial-product registers of the kernel lanes'
 multipliers and the triangle index register of the type table. The force
 pipeline is therefore proved module by module (Tools, section 7). Synthesis
 and layout keep its sub-modules with the ports of their text, and the layout
-gives all instances of a module one layout, so the routed netlist holds 39
+gives all instances of a module one layout, so the routed netlist holds 42
 modules. These are the pipeline's own logic, which includes its i total FIFO,
 and one module for each set of parameters of every sub-module. Each is proved
 once against its RTL at those parameters, with the sub-modules below it as
 black boxes matched by instance name, so every module of the pipeline is
-covered by exactly one proof. The time in the first table covers all 39
+covered by exactly one proof. The time in the first table covers all 42
 proofs and the references they need.
 
 The proofs are given in the following table. Instances counts the places of
@@ -1449,44 +1450,47 @@ proves that the module never depends on it.
    ====================  ================================  =========  =========  ======  ========
    Module                Parameters                        Instances  Dead bits  Result  Time (s)
    ====================  ================================  =========  =========  ======  ========
-   vmd_force_pipe        -                                 1          0          proved  3
-   vmd_pipe_geom         -                                 1          3          proved  76
-   vmd_kernel_lane       SEL_W=1                           2          0          proved  2
+   vmd_force_pipe        -                                 1          0          proved  1
+   vmd_pipe_geom         -                                 1          3          proved  37
+   vmd_kernel_lane       SEL_W=1                           2          0          proved  1
    vmd_kernel_lane       SEL_W=2                           1          0          proved  1
-   vmd_kernel_lane_step  BUNDLE_W=6                        6          0          proved  2
-   vmd_kernel_lane_step  BUNDLE_W=50                       6          0          proved  2
-   vmd_kernel_lane_step  BUNDLE_W=78                       6          0          proved  2
+   vmd_kernel_lane_step  BUNDLE_W=6                        6          0          proved  1
+   vmd_kernel_lane_step  BUNDLE_W=50                       6          0          proved  1
+   vmd_kernel_lane_step  BUNDLE_W=78                       6          0          proved  1
    vmd_ram_1rw           ADDR_W=9, DEPTH=512, WIDTH=256    2          20         proved  1
    vmd_ram_1rw           ADDR_W=10, DEPTH=1024, WIDTH=256  1          20         proved  1
-   vmd_ram_1rw           ADDR_W=12, DEPTH=2080, WIDTH=64   1          0          proved  5
-   vmd_type_table        -                                 1          0          proved  2
-   vmd_pipe_kmul         OUT_W=40                          3          0          proved  5
-   vmd_pipe_kmul         OUT_W=64                          3          1          proved  5
-   vmd_pipe_lanesum      -                                 1          39         proved  2
-   vmd_pipe_force        -                                 1          39         proved  8
-   vmd_pipe_virial       -                                 1          0          proved  16
-   vmd_pipe_acc64        -                                 7          0          proved  2
-   vmd_pipe_isum         -                                 1          0          proved  2
-   vmd_pipe_delay        RESET=1, STAGES=1, WIDTH=1        2          0          proved  1
-   vmd_pipe_delay        RESET=1, STAGES=6, WIDTH=3        2          0          proved  1
-   vmd_pipe_delay        RESET=1, STAGES=13, WIDTH=3       1          0          proved  1
-   vmd_pipe_delay        RESET=1, STAGES=16, WIDTH=3       1          0          proved  1
+   vmd_ram_1rw           ADDR_W=12, DEPTH=2080, WIDTH=64   1          0          proved  3
+   vmd_type_table        -                                 1          0          proved  1
+   vmd_pipe_kmul         OUT_W=40                          3          0          proved  2
+   vmd_pipe_kmul         OUT_W=64                          3          1          proved  2
+   vmd_pipe_lanesum      -                                 1          39         proved  1
+   vmd_pipe_force        -                                 1          39         proved  4
+   vmd_pipe_virial       -                                 1          0          proved  9
+   vmd_pipe_acc64        -                                 7          0          proved  1
+   vmd_pipe_isum         -                                 1          0          proved  1
+   vmd_pipe_groups       -                                 1          0          proved  1
+   vmd_pipe_delay        RESET=1, STAGES=1, WIDTH=1        2          0          proved  0
+   vmd_pipe_delay        RESET=1, STAGES=6, WIDTH=3        2          0          proved  0
+   vmd_pipe_delay        RESET=1, STAGES=13, WIDTH=3       1          0          proved  0
+   vmd_pipe_delay        RESET=1, STAGES=16, WIDTH=3       1          0          proved  0
+   vmd_pipe_delay        RESET=1, STAGES=31, WIDTH=1       1          0          proved  1
    vmd_pipe_delay        STAGES=3, WIDTH=144               1          0          proved  1
    vmd_pipe_delay        STAGES=3, WIDTH=147               1          0          proved  1
-   vmd_pipe_delay        STAGES=4, WIDTH=87                1          0          proved  2
+   vmd_pipe_delay        STAGES=4, WIDTH=87                1          0          proved  0
    vmd_pipe_delay        STAGES=5, WIDTH=3                 1          0          proved  1
    vmd_pipe_delay        STAGES=6, WIDTH=96                1          1          proved  1
-   vmd_pipe_delay        STAGES=7, WIDTH=87                1          1          proved  2
+   vmd_pipe_delay        STAGES=7, WIDTH=87                1          1          proved  1
    vmd_pipe_delay        STAGES=13, WIDTH=12               1          9          proved  1
-   vmd_pipe_delay        STAGES=13, WIDTH=64               1          1          proved  2
+   vmd_pipe_delay        STAGES=13, WIDTH=64               1          1          proved  1
    vmd_pipe_delay        STAGES=16, WIDTH=7                1          0          proved  1
-   vmd_pipe_delay        STAGES=18, WIDTH=87               1          0          proved  2
+   vmd_pipe_delay        STAGES=18, WIDTH=87               1          0          proved  1
    vmd_pipe_delay        STAGES=22, WIDTH=19               1          0          proved  1
    vmd_pipe_delay        STAGES=25, WIDTH=32               1          0          proved  1
-   vmd_pipe_delay        STAGES=27, WIDTH=1                1          0          proved  1
-   vmd_pipe_delay        STAGES=35, WIDTH=1                1          0          proved  1
+   vmd_pipe_delay        STAGES=27, WIDTH=1                1          0          proved  0
+   vmd_pipe_delay        STAGES=31, WIDTH=4                1          0          proved  1
+   vmd_pipe_delay        STAGES=35, WIDTH=1                1          0          proved  0
    vmd_pipe_delay        STAGES=41, WIDTH=14               1          0          proved  1
-   vmd_pipe_delay        STAGES=42, WIDTH=1                1          0          proved  2
+   vmd_pipe_delay        STAGES=42, WIDTH=1                1          0          proved  1
    vmd_pipe_delay        STAGES=43, WIDTH=14               1          0          proved  1
    ====================  ================================  =========  =========  ======  ========
 

@@ -53,8 +53,6 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K19   no checker asserts the box values of a run      the run-set checker covers the table top and floor only. The
          register set                                    sampled box and off-diagonal values are checked by the
                                                          descriptor engine's unit tests
-   K20   per-group accumulators are not built            the last item of the later work of the requirements, built after
-                                                         charge spreading
    K22   accumulators after an error stop are not        the ring stays stopped until an abort, which clears them, so the
          visible to firmware                             specification's rule that an import keeps exactly the records
                                                          before its failing position, and that a refused export clears
@@ -102,4 +100,35 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          17 ports of the engine's jobs module            jobs module, so those inputs are free in both designs of the job.
          unconnected                                     The job still proves and fails without its mask, but it no longer
                                                          wraps the module's whole port list
+   K38   the total of the ten group sums of each energy  at 2-bit slices the proof was still open after five minutes,
+         is proved at 1-bit slices only                  because the solver has to reorder the ten-term sum. At the real
+                                                         32-bit slices each sum is proved against its own reference, and
+                                                         the total is checked in every simulation by the group sum
+                                                         checker (Verification, section 4.4)
+   K39   the testbench check that the twenty group sums  the model adds up its own lane energies, so a fault shared by
+         equal the energy added takes that energy from   its group sums and its lane arithmetic would pass. The check
+         the model                                       against the energy trailers that the block stored is independent
+                                                         of the model, but it applies only where ``groups`` and
+                                                         ``energy`` are set on the same runs, not where they differ
+                                                         between runs
+   K40   the memory contents of a STORE_GROUPS cut by    ``top_groups_store`` requires zero sums and a clean step after
+         an abort are not checked                        the abort, but not the bytes that the held beat and the beats
+                                                         sent with their strobes low leave in the group area (Interface
+                                                         Specification, section 9.3)
+   K41   the STORE_GROUPS read-out time is measured      the take is not visible at the ports. The interval measured
+         only with the block idle, from the arrival of   holds the one that the Interface Specification bounds, so the
+         its ring beat                                   figure is an upper bound of it, and a read-out right behind a
+                                                         run is not timed
+   K42   the region case of the group tests splits part  ``region_sums_add_up_to_the_whole_box`` runs a 24,000-pair part
+         of the list and checks the first pass only      of the reduced solute box's list in two regions, which keeps the
+                                                         case short. The second pass runs no pairs and adds nothing to
+                                                         the group sums, so it is left out
+   K43   the engine's wait before STORE_GROUPS rests on  the scheduler reports idle only more than ``PIPE_LAT`` cycles
+         the scheduler's idle report                     after its last issue, and ``GROUP_LAT`` is shorter, so the
+                                                         engine adds no wait of its own. The top-level assertion
+                                                         ``a_pairs_landed`` checks it in every simulation, and no proof
+                                                         covers it
+   K44   the reduction unit's cover point of an abort    the engine clears the group sums only after an abort's drain,
+         during a group read-out is reached only in its  which lets a read-out finish, so at the top level no abort meets
+         unit test                                       a read-out. ``reduce`` test_group_abort reaches the point
    ====  ==============================================  ================================================================

@@ -204,14 +204,18 @@ specification.
                                   off-diagonal box registers with every strobe pattern and their outputs
    ``desc_engine``                every decode check and cause, ordering, fence, abort, sweep, rings,
                                   list read errors of runs read ahead, job numbers, off-diagonals
-                                  sampled per run and held while the registers are rewritten
+                                  sampled per run and held while the registers are rewritten,
+                                  STORE_GROUPS decode, order, timing, write error and abort, 0x0C as
+                                  the unknown opcode
    ``dma``                        all clients under random latency, boundaries, rates, errors, drain
    ``list_streamer``              dealing, straddling headers, long lists, errors, drain, rate
    ``gather_sched``               exclusivity, credits, wait bound, list ends, drain bubbles, rate
    ``force_pipe``                 bit-exact pairs in every class and map, corners, saturation, wraps,
-                                  skewed boxes
+                                  skewed boxes, group sums of all ten group pairs with clear, reset and
+                                  mixed run sets
    ``scatter``                    random sums, one atom every cycle, collisions, overflow, store, sweep
-   ``reduce``                     collections with carries, back to back, clear and reset in mid-run
+   ``reduce``                     collections with carries, back to back, clear and reset in mid-run,
+                                  group read-outs with carries, backpressure, abort and reset
    ``halo_import``                counts around the beat and buffer sizes, duplicate atoms, ignored tails,
                                   bad index words and read errors at the first, a middle and the last
                                   position, drain and reset in mid-import, random jobs, index buffer
@@ -258,10 +262,11 @@ specification.
    ``spread_calc``                beats of every mix of fractions 0 and 2^32 - 1, T at 0, below 0.036,
                                   2^15 - 1 and 2^15, grid sizes 8, 13, 511 and 512 and charges 0, 1, -1,
                                   32,767 and -32,768, a few thousand random beats with ``advance`` low at
-                                  random, idle cycles between any two planes and any last flag, flush
-                                  pulses in traffic and in the cycle of an input, a flush with an atom at
-                                  every position followed at once by the next atom, reset in
-                                  mid-stream, each beat against the model
+                                  random, each atom's planes 0 to 3 in order with idle cycles between
+                                  any two planes and any last flag, flush pulses in traffic and in the
+                                  cycle of an input, a flush after a whole or a part atom with its beats
+                                  at every position followed at once by the next atom's plane 0, reset
+                                  in mid-stream, each beat against the model
    =============================  =======================================================================
 
 The ``halo_import`` bench serves both read streams with random latency and
@@ -303,6 +308,87 @@ one before it is issued. The skewed box cases are given in the following table.
    ``test_two_skewed_boxes``        two run sets with different boxes on interleaved lists,
                                     noise on the set that no pair reads
    ===============================  ==========================================================
+
+The force pipeline bench keeps the twenty group sums of its pairs. For every
+pair of a run set with ``groups`` it takes the Lennard-Jones term (the
+dispersion plus the repulsion lane energy) and the Coulomb term (the
+electrostatic lane energy) from the model's lane steps, requires the two to
+add up to the pair energy, and adds them into the two sums of the pair's group
+pair. The sums are read through the group read port, one per cycle, and
+compared with these. The reduction unit bench stands for the pipelines' group
+sums, which answer a select in the next cycle and are zeroed as the unit asks,
+and for the store write port. It compares every beat with the sums added over
+the pipelines modulo 2^64. The engine bench stands for the read-out, which
+takes 20 x ``NUM_PIPES`` + 6 cycles unless a case sets another time, and it
+fails a read-out that starts while a pair is in flight, during another
+read-out or beside a store read-out, and a clear of the sums during a
+read-out. The group cases of the three benches are given in the following
+table.
+
+.. table:: Group sum cases of the unit benches
+
+   ===============  ================================  ============================================================
+   Bench            Case                              Stimulus and check
+   ===============  ================================  ============================================================
+   ``force_pipe``   ``test_group_sums``               pairs of random groups in all ten group pairs, in four
+                                                      phases with ``energy`` set on both run sets, on each one
+                                                      alone and on neither, with random ready and idle cycles, the
+                                                      sums read after each phase and in two phases read with clear
+                                                      and read again
+   ``force_pipe``   ``test_group_sums_off``           runs without ``groups`` on atoms with random group bits, the
+                                                      sums read zero
+   ``force_pipe``   ``test_group_sums_mixed_runs``    interleaved lists of two run sets with ``groups`` on one of
+                                                      them, both ways, each read with clear
+   ``force_pipe``   ``test_group_sums_same_pair``     lists whose pairs each fall in one group pair, the ten group
+                                                      pairs in turn, run in list order and then interleaved, with
+                                                      wide tables, so that more than 20 low slices carry
+   ``force_pipe``   ``test_group_clear_and_reset``    a read with clear before any pair, a clear-all after each
+                                                      run, and a reset with pairs in the group path, after which
+                                                      the sums read zero
+   ``force_pipe``   ``test_group_energy_unchanged``   the same pairs with ``groups`` clear and then set on both
+                                                      run sets, equal contributions, i totals, energy and virial
+   ``reduce``       ``test_group_readout``            read-outs after reset and of random sums, once with every
+                                                      sum at 2^64 - 1 so that every low slice carries on every
+                                                      add, with and without clear, beats 8 x ``NUM_PIPES`` and 4 x
+                                                      ``NUM_PIPES`` cycles apart and the last within 20 x
+                                                      ``NUM_PIPES`` + 64 cycles of the start
+   ``reduce``       ``test_group_backpressure``       ready high at rates of 0.02 to 0.9 with and without clear,
+                                                      and ready low until the read-out stalls, every held beat
+                                                      unchanged, no select past the sums of the beat after the
+                                                      held one, every sum read and cleared once
+   ``reduce``       ``test_group_abort``              an abort 1 to 20 x ``NUM_PIPES`` + 3 cycles into a read-out
+                                                      with random ready ends it at once with one clear-all pulse,
+                                                      and the next read-out gives zeros
+   ``reduce``       ``test_group_reset``              reset 2, 3 x ``NUM_PIPES`` and 17 x ``NUM_PIPES`` cycles
+                                                      into a read-out leaves no beat, clear or busy, and a
+                                                      read-out with clear started in the first cycle after reset
+                                                      runs in full
+   ``reduce``       ``test_group_apart_from_totals``  collections and a clear of the energy and virial totals
+                                                      leave the group sums and never clear them, and a read-out
+                                                      with clear leaves the totals
+   ``desc_engine``  ``test_decode_checks``            STORE_GROUPS misaligned, with a count, ``npairs``, ``irq``,
+                                                      ``energy``, ``groups``, ``arg`` or index field bits, and
+                                                      with a reserved bit and a misaligned address together,
+                                                      ``groups`` on STORE_FORCES and FENCE, RUN_PAIRS bits 14 and
+                                                      15
+   ``desc_engine``  ``test_groups_step``              STORE_GROUPS with clear behind two overlapped runs and
+                                                      without clear behind a STORE_FORCES, ``groups`` on the first
+                                                      and third of three runs: each read-out starts more than
+                                                      ``PIPE_LAT`` cycles after the last issue and never beside a
+                                                      store read-out, and the next run and the FENCE wait for the
+                                                      read-out and the write response
+   ``desc_engine``  ``test_groups_timing``            two STORE_GROUPS in a row with the read-out ending before,
+                                                      after and with the write response: the second starts within
+                                                      8 cycles of the later end
+   ``desc_engine``  ``test_groups_write_error``       a write error with clear is reported after the whole
+                                                      read-out and the drain, nothing behind it runs, and the
+                                                      abort then clears the sums
+   ``desc_engine``  ``test_groups_abort``             an abort during a read-out lets it finish in the drain and
+                                                      clears the sums after it, a clean step follows, and an abort
+                                                      before the read-out drops it and clears the sums
+   ``desc_engine``  ``test_groups_beside_spread``     a spread taken during a read-out, the FENCE after both
+   ``desc_engine``  ``test_groups_built_run``         two runs of the built list sample their own ``groups``
+   ===============  ================================  ============================================================
 
 The list builder's units are tested with benches of their own against the model
 of section 2. The filter bench drives chunks of pairs that the model chose for
@@ -370,6 +456,71 @@ released below four bursts. The engine checker asserts that a build starts
 from global idle with aligned fields, runs alone and reports once, that the
 built list and its counts change only as interface section 8.5 states, and
 ``a_run_recorded`` (section 4.1).
+
+The bound checkers of the group sums are given in the following table. The
+pipeline checker's ``a_group_split`` checks every pair as finding DR-G1 of the
+Design Review asks, and the testbench checks the twenty sums against the
+energy added after every STORE_GROUPS (section 3.2).
+
+.. table:: Group sum checkers
+
+   ========================  ==============  ================================================================
+   Checker                   Bound to        Assertions
+   ========================  ==============  ================================================================
+   ``vmd_pipe_groups_chk``   group sums      reset to zero, known controls and addends, at most one group
+                                             pair a cycle, a select with clear in range, each high slice on
+                                             the pair that its low slice took a cycle before and a carry owed
+                                             only to that pair, every sum with its owed carry equal to a
+                                             plain sum of its addends less what clears took (``a_sums``), the
+                                             ten sums of each energy equal to the total of that energy's
+                                             addends less what was cleared (``a_total_lj``,
+                                             ``a_total_coulomb``), the read port one cycle after its select,
+                                             with covers of one group pair twice in a row, a carry, a read
+                                             with clear of a nonzero sum, a clear-all of nonzero sums and the
+                                             last group pair
+   ``vmd_pipe_lanesum_chk``  lane sum        the Lennard-Jones term equal to the dispersion plus the
+                                             repulsion lane energy modulo 2^64 and the Coulomb term to the
+                                             electrostatic lane energy, each low half one cycle and each high
+                                             half two cycles after the lane energies (``a_lj_low``,
+                                             ``a_lj_high``, ``a_coulomb_low``, ``a_coulomb_high``)
+   ``vmd_force_pipe_chk``    pipeline        ``GROUP_LAT`` equal to the pipeline's group stage, which lies
+                                             between the lane energies and the energy sum, at elaboration,
+                                             every pair of a run set with ``groups`` adding exactly once,
+                                             ``GROUP_LAT`` - 2 cycles after its input, into the group pair of
+                                             its i and j groups, and nothing else adding, also after reset
+                                             (``a_group_add``, ``a_group_add_after_reset``,
+                                             ``a_group_one_pair``), the two addends of every pair adding up
+                                             to the energy that the potential energy sum receives, whatever
+                                             ``energy`` (``a_group_split``), zero energy from a lane that is
+                                             off and from every lane of a pair outside the cutoff or of an
+                                             entry that is no pair (``a_lane_zero``), a known read port
+   ``vmd_reduce_chk``        reduction unit  a read-out started only while idle and busy until its third beat
+                                             is taken or an abort, at most three beats, each only in a
+                                             read-out and held until taken, the pad bits of the last beat
+                                             zero, a select in range, at most one pipeline cleared a cycle
+                                             and only in a read-out with clear, every sum of every pipeline
+                                             cleared exactly once in such a read-out (``a_clear_once``,
+                                             ``a_all_cleared``), the clear-all only in the cycle after an
+                                             abort, which ends the read-out at once, quiet after reset
+   ``vmd_desc_engine_chk``   engine          a one-cycle ``groups_start`` outside a drain, with no run in
+                                             flight or requested and the streamer, scheduler, scatter unit,
+                                             reduction unit, import unit and builder idle, together with its
+                                             write job of three beats at an aligned address
+                                             (``a_groups_from_idle``, ``a_groups_with_job``,
+                                             ``a_groups_beats``), no run start, store read-out, collection,
+                                             import or build while the read-out is busy, a drain that ends
+                                             only after the read-out, ``groups_abort`` a one-cycle pulse with
+                                             the error clear and the totals' clear, outside a drain and a
+                                             read-out, all quiet in reset
+   ``vmd_groups_chk``        top level       the store data port carrying the group beats or the scatter
+                                             unit's beats, never both, no pair entering a pipeline while the
+                                             sums are read or cleared (``a_no_pair_in_readout``), a read-out
+                                             or clear-all only when the last pair entered at least the larger
+                                             of ``GROUP_LAT`` and ``PIPE_LAT`` cycles before
+                                             (``a_pairs_landed``), and a read with clear at least
+                                             ``GROUP_LAT`` cycles after it, with covers of a read-out and of
+                                             a held group beat
+   ========================  ==============  ================================================================
 
 3.2 Top-level tests
 -------------------
@@ -475,21 +626,26 @@ table.
    ``top_spread_full_large``     the 4,096 atoms spread alone on the large build
    ``top_groups``                the reduced water box with solute groups, and with random groups in four
                                  back-to-back runs (float64 group accuracy, utilization, ``CNT_GAP_MAX``),
-                                 every atom in each group, excluded and 1-4 pairs in every group pair, group
-                                 and ignored record bits in runs without ``groups``, near-coincident pairs at
-                                 the table floor, and a built list with ``groups`` against the host list
+                                 every atom in each group, excluded and 1-4 pairs in every group pair and a
+                                 run of excluded pairs alone, group and ignored record bits in runs without
+                                 ``groups``, near-coincident pairs at the table floor, and a built list with
+                                 ``groups`` against the host list
    ``top_groups_store``          STORE_GROUPS before any load, with and without clear, three in a row and
                                  beside STORE_FORCES, two overlapped runs with ``groups`` on one of them both
                                  ways, write errors on each beat with and without clear, misaligned
                                  addresses and reserved flag bits and fields with nothing written, abort and
                                  reset in mid-run with ``groups`` and in mid-STORE_GROUPS, each followed by
-                                 zero sums and a clean step, STORE_GROUPS beside SPREAD_CHARGES in both
-                                 orders, two regions whose group sums add up to the whole box's, and the
-                                 read-out time against 20 x ``NUM_PIPES`` + 64 cycles
-   ``top_groups_full``           part of the reduced box without ``groups``, then with solute and with random
-                                 groups at the same memory timing (results, counters and cycles equal), and
-                                 the 4,096-atom box the same way in ``make test-full``
-   ``top_groups_full_large``     the same and the read-out time on the large build
+                                 zero sums and a clean step, each reset with an access in the first cycle
+                                 after it, STORE_GROUPS behind a run and a spread in both orders, writing
+                                 while the spread still sends, the first passes of two regions on 24,000
+                                 pairs of the solute box, whose group sums add up to the whole box's, and
+                                 the read-out time against 20 x ``NUM_PIPES`` + 64 cycles
+   ``top_groups_full``           16,000 pairs of the reduced box without ``groups``, then with solute and
+                                 with random groups at the same memory timing (results, counters and cycles
+                                 equal, float64 group accuracy), and the 4,096-atom box the same way with
+                                 its utilization in ``make test-full``
+   ``top_groups_full_large``     the same on the large build with 32,000 pairs of the reduced box, and the
+                                 read-out time with and without clear
    ============================  ============================================================================
 
 The skewed-box corner cases of ``top_triclinic`` use a few dozen atoms in
@@ -586,9 +742,9 @@ these cases and runs reduced boxes of 768 atoms (orthorhombic) and 820 atoms
 4. Formal proofs
 ================
 
-SymbiYosys proves twelve properties of the gather scheduler, the accumulator
-bank, the descriptor engine, the scatter unit, the list packer and the spread
-unit, the ones
+SymbiYosys proves fourteen properties of the gather scheduler, the accumulator
+bank, the descriptor engine, the scatter unit, the list packer, the spread
+unit and the force pipeline's group sums, the ones
 that simulation misses most easily. The scheduler is proved with 2 and 4
 pipelines and 4 banks, the smallest sizes at which several pipelines request
 one bank and one pipeline's entries request several banks. The accumulator bank
@@ -596,7 +752,9 @@ has no size parameters and is proved at its real widths. The descriptor engine
 is proved at the small build (4 pipelines, 8 banks, 4,096 atoms) and its
 sequencer also alone, the scatter unit with 2 pipelines and 2 banks and with 4
 pipelines and 4 banks, at the real ``CREDITS`` of 4 and queue depth of 6, and
-the list packer with 4 banks at the full 32-bit capacity. Each harness in
+the list packer with 4 banks at the full 32-bit capacity. The group sum
+module of one pipeline is proved at its real 32-bit slices, and the total of
+its sums at 1-bit slices. Each harness in
 ``formal/`` wraps one module, states its environment as assumptions and each
 property as one expression per assertion. ``make formal`` runs every task with
 a time limit of ``FORMAL_TIMEOUT`` seconds (900 by default), and a failed,
@@ -745,6 +903,30 @@ assertions that check them in simulation are given in the following table.
        ``a_busy``
      - spread datapath: ``a_charge_sum``, ``a_value_range``,
        ``a_plane_order``, ``a_atom_fields``
+   * - No group energy lost or duplicated. With adds, selects, reads with
+       clear, clear-alls and resets free, every sum with the carry still
+       owed to it equals its own reference in every cycle: the addends of
+       its group pair, each low half in the pair's cycle and the high half in
+       the next, less what clears took away, also where a clear meets an
+       add. Each high slice works on the one pair that the low slice took a
+       cycle before and owes a carry only to that pair. At 1-bit slices the
+       ten sums of each energy with the owed carry equal one reference sum of
+       all addends of that energy less what reads with clear returned,
+       restarted by a clear-all, and the sums alone equal it once no pair is
+       in the group path.
+     - ``a_sums``, ``a_high_one_pair``, ``a_high_pair``,
+       ``a_lj_carry_owed``, ``a_coulomb_carry_owed``; total task:
+       ``a_lj_total``, ``a_coulomb_total``, ``a_lj_settled``,
+       ``a_coulomb_settled``
+     - group sums: ``a_sums``, ``a_total_lj``, ``a_total_coulomb``,
+       ``a_high_pair``, ``a_carry_with_pair``, ``a_one_pair``; force
+       pipeline: ``a_group_add``, ``a_group_one_pair``, ``a_group_split``
+   * - Group read-out after the runs. The engine starts a group read-out
+       only with no run in flight and no run start requested, so no pair of
+       a later run reaches the sums while they are read.
+     - the harness's assertion on ``groups_start``
+     - descriptor engine: ``a_groups_from_idle``, ``a_groups_no_run``;
+       top level: ``a_no_pair_in_readout``, ``a_pairs_landed``
 
 The grant bound is stated for the one-cycle allocation, in which a grant is
 taken in the cycle it is given. The same bound of ``NUM_PIPES - 1`` refusals
@@ -816,19 +998,38 @@ the whole pipeline.
 The engine proof also proves that no spread is taken while a LOAD_ATOMS or a
 BUILD_LIST executes.
 
+The group sum proofs take the sum module of one pipeline with every input
+free except that at most one group pair adds in a cycle. The sums task
+compares each of the twenty sums with a reference of its own at the real
+32-bit slices. It shows that no addend is lost, added twice or added to
+another sum, and that the high slice, one pair behind the low slice, adds its
+half and the carry to the right sum. The total task compares the ten sums of
+each energy with one reference, and so shows also that a read with clear
+takes away exactly the value that the read port returns. It runs at 1-bit
+slices, because at 2-bit slices it was still open after five minutes, the
+solver having to reorder the ten-term sum. Both are unbounded proofs by
+k-induction at depth 3. The engine's read-out property (14) covers the runs
+that the engine tracks. That the last pairs issued have reached the sums rests
+on the scheduler's idle report, which the engine proof leaves free (section
+4.4).
+
 4.2 Results
 -----------
 
 The tasks, their engines and their results are given in the following table.
-Every proof of the earlier units and the spread unit's bank and hold proofs
-are complete. The spread datapath tasks are bounded at the depths given. The
-results and times of the first seventeen rows are those of the ``make formal``
-step of one clean-clone run of ``.ci/run`` on the RTL of release 1.3, all
+Every proof of the earlier units, the spread unit's bank and hold proofs and
+the group sum proofs are complete. The spread datapath tasks are bounded at
+the depths given. The results and times of the gather scheduler, accumulator
+bank, scatter unit and list packer rows are those of the ``make formal`` step
+of one clean-clone run of ``.ci/run`` on the RTL of release 1.3, which ran
 seventeen tasks eight at a time on a machine shared with layout and test jobs.
 Those of the spread rows come from the RTL that forms each atom's weights
 once, each task run by its own ``make formal-<job>-<task>`` target, one to
-three at a time on a loaded machine, and every task passed. The times are the
-process times that SymbiYosys reports.
+three at a time on a loaded machine, and every task passed. The descriptor
+engine and group sum rows come from the RTL of release 1.5 with the group
+sums, each task run by its own ``make formal-<job>-<task>`` target, two at a
+time on a machine loaded with test jobs, and every task passed. The times are
+the process times that SymbiYosys reports.
 
 .. table:: Proof tasks
 
@@ -845,7 +1046,7 @@ process times that SymbiYosys reports.
    vmd_gather_sched cover_p4          all         smtbmc, Yices       all 13 covers reached, last in step 8  36
    vmd_accum_bank prove               3           smtbmc, Yices       proved, k-induction at depth 6         57
    vmd_accum_bank cover               3           smtbmc, Yices       all 16 covers reached, last in step 7  2
-   vmd_desc_engine prove              5, 9        abc pdr             proved                                 6
+   vmd_desc_engine prove              5, 9, 14    abc pdr             proved                                 7
    vmd_desc_engine seq                9           abc pdr             proved                                 1
    vmd_scatter queue_b2               6           smtbmc, Yices       proved, k-induction at depth 8         1
    vmd_scatter queue_b4               6           smtbmc, Yices       proved, k-induction at depth 8         3
@@ -867,6 +1068,9 @@ process times that SymbiYosys reports.
    vmd_spread_calc operands           12          smtbmc, Bitwuzla    proved to depth 26                     62
    vmd_spread_calc flow               12          smtbmc, Bitwuzla    proved to depth 26                     3
    vmd_spread_calc cover              12          smtbmc, Bitwuzla    all 3 covers reached, last in step 24  2
+   vmd_pipe_groups sums               13          smtbmc, Bitwuzla    proved, k-induction at depth 3         29
+   vmd_pipe_groups total              13          smtbmc, Bitwuzla    proved, k-induction at depth 3         14
+   vmd_pipe_groups cover              13          smtbmc, Yices       all 4 covers reached, last in step 4   0
    =================================  ==========  ==================  =====================================  ========
 
 The cover tasks show that the proofs are not vacuous. A bank refuses a grant,
@@ -879,7 +1083,10 @@ flagged one at distances 1 to 5, and an update sets an overflow flag by
 wrapping. In the scatter unit, each bank queue reaches ``CREDITS + 1``
 entries, each bank takes an import add, import adds are taken in back-to-back
 cycles, and a j contribution arrives in the cycle after an import add was
-held.
+held. In the group sums, at 4-bit slices, one group pair adds in two
+consecutive cycles, a low slice carries, a read with clear of a nonzero sum
+meets the high half of a pair, and a clear-all clears nonzero sums of both
+energies.
 
 4.3 Environment
 ---------------
@@ -965,6 +1172,18 @@ List packer:
 - The memories are mapped to flops and split by bit, so the entry values,
   which no property reads, drop out of the proof.
 
+Group sums:
+
+- Reset is asserted in the first cycle and may be asserted again at any time.
+- At most one group pair adds in a cycle (``a_one_pair`` of the group sum
+  checker, ``a_group_one_pair`` of the pipeline checker).
+- The addends, the select, reads with clear and clear-alls are otherwise
+  free, and in the sums task a clear may meet an add to the same sum.
+- In the total task only, a clear-all comes with no pair adding and no high
+  half to add, so with no pair in the group path. The engine clears the sums
+  only after an abort's drain (``a_no_pair_in_readout`` and
+  ``a_pairs_landed`` of the top-level group checker).
+
 4.4 Not proved
 --------------
 
@@ -985,6 +1204,22 @@ of the scatter proof, is checked in simulation only, by ``a_import_exclusive``
 at the scatter unit's inputs. The credit discipline assumed by the scatter
 proof is proved on the scheduler at its own sizes, not on the two units
 together.
+
+The total of the ten group sums of each energy is proved at 1-bit slices
+only. At 2-bit slices the proof was still open after five minutes, so at the
+real 32-bit slices each sum is proved against its own reference, and the total
+is checked in every simulation by ``a_total_lj`` and ``a_total_coulomb`` of
+the group sum checker. That each pair adds once into the group pair of its two
+groups, and that its two addends add up to its energy, are checked in
+simulation only (``a_group_add`` and ``a_group_split`` of the pipeline
+checker), and so is the reduction unit's read-out.
+
+The engine proof shows that a group read-out starts with no run in flight.
+The engine adds no wait of its own for the group path, because the scheduler
+reports idle only more than ``PIPE_LAT`` cycles after its last issue and
+``GROUP_LAT`` is shorter. That the last pairs have reached the sums when a
+read-out or a clear-all starts is therefore checked in simulation only, by
+``a_pairs_landed`` of the top-level group checker.
 
 5. Mutants
 ==========

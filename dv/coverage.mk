@@ -10,9 +10,9 @@ COVERAGE_MIN        ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 COVERAGE_REPORT     := $(PYTHON) dv/coverage_report.py
 
-# Limit of each model build. A loaded machine took 25 minutes to build the
-# large model.
-COVERAGE_TIMEOUT    ?= 3600
+# Limit of each step of a model build. The macro model took 24 minutes on a
+# loaded machine.
+COVERAGE_TIMEOUT    ?= 5400
 
 # -O1 compiles the large build in half the time of the default -Os, and the
 # model runs faster as well. Code that runs once at start-up is compiled
@@ -37,13 +37,15 @@ coverage_model = $(if $(COVERAGE_ACCESS_$(1)),$(1),$(firstword $(foreach other,$
 
 # Tests of the whole block drive only its ports. Its inner signals stay
 # private and its modules apart, which shrinks the C++ of the large build to
-# a third, so that it compiles in minutes.
-coverage_access = $(or $(COVERAGE_ACCESS_$(1)),$(if $(filter unit,$(call test_build,$(1))),--public-flat-rw,--public-depth 1 -fno-inline))
+# a third, so that it compiles in minutes. The few inner signals that the
+# halo modules of the small build reach are made public by COVERAGE_PUBLIC,
+# so that they share the model of the other small-build modules.
+COVERAGE_PUBLIC := $(abspath dv/coverage_public.vlt)
+coverage_access = $(or $(COVERAGE_ACCESS_$(1)),$(if $(filter unit,$(call test_build,$(1))),--public-flat-rw,\
+  --public-depth 1 -fno-inline $(if $(filter small,$(call test_build,$(1))),$(COVERAGE_PUBLIC))))
 
-# Top-level modules that walk the design hierarchy see every scope. The
-# directed halo module reads the accumulator RAMs after an error stop.
+# The macro module walks the design hierarchy and sees every scope
 COVERAGE_ACCESS_top_macros := --public-flat-rw
-COVERAGE_ACCESS_top_halo   := --public-flat-rw
 
 # Random start state drawn from SEED
 coverage_start  = $(if $(filter random,$(or $(START),$(START_$(1)))),+verilator+rand+reset+2 +verilator+seed+$(SEED))

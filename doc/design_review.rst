@@ -110,21 +110,21 @@ the read slots, the import unit, the scatter unit and the engine.
    =====  ==============================================================  ========  =================================================================  ==========================================================================
    Case   Failing case                                                    Severity  Fix                                                                Covered by
    =====  ==============================================================  ========  =================================================================  ==========================================================================
-   DR-H1  the import's two read streams share the read slots: records     high      own client buffer and valid per stream; index job only with        top_halo import_no_hang (4,096 records, latency 200/50 and
+   DR-H1  the import's two read streams share the read slots: records     high      own client buffer and valid per stream; index job only with        top_halo_import import_no_hang (4,096 records, latency 200/50 and
           take every slot and index 0 never lands, or index beats fill              buffer space reserved for all its beats; record job only after     50/200); dma_import test_paired_streams and
           the buffer behind queued records, and an import of more than              the index job covering it; records hold at most 14 slots; list     test_streams_independent; halo_import test_index_buffer_bound;
           1,024 records hangs                                                       read-ahead held during an import                                   DMA checker slot limits
    DR-H2  a mid-import error gives INDEX on one seed and AXI_READ on      medium    every landed beat carries its response; positions judged in        halo_import test_read_errors and test_bad_index_words (random
-          another, and a SLVERR index beat with zero data adds records              order once both beats are present; first failing position          landing order); top_halo import_read_errors and
+          another, and a SLVERR index beat with zero data adds records              order once both beats are present; first failing position          landing order); top_halo_import import_read_errors and
           to atom 0                                                                 stops, ranked AXI_READ, LIST_FORMAT, INDEX                         import_index_errors (seven of its cases on three latency
                                                                                                                                                        settings), accumulators read back after the stop; model
                                                                                                                                                        test_walk_stop_rules
-   DR-H3  index list [7, 7], flagged record then clean record: the        medium    every update carries its overflow bits, ORed with the base         top_halo import_adds (same atom at distances 1 to 6, flagged
+   DR-H3  index list [7, 7], flagged record then clean record: the        medium    every update carries its overflow bits, ORed with the base         top_halo_import import_adds (same atom at distances 1 to 6, flagged
           combined write carries the flags read before the first write              word's flags in the add stage, forwarded rows included (the        then clean and clean then flagged); formal vmd_accum_bank-prove
           and loses the overflow bit                                                accumulator bank already did so for i totals)                      with free incoming flags and its covers at distances 1 to 5
    DR-H4  an import overlapping a run with every j and every record in    medium    the engine takes an import from global idle and, while it runs,    formal vmd_desc_engine-prove; formal vmd_scatter-queue_b2 and
           bank 0 overflows the six-entry queue, and an ordinary                     no run is in flight or starting and no list read is requested;     queue_b4 with the exclusion assumed; scatter checker
-          back-to-back test cannot see a missing wait                               the import ends only after its last add is written                 a_import_exclusive; top_halo import_and_run_back_to_back
+          back-to-back test cannot see a missing wait                               the import ends only after its last add is written                 a_import_exclusive; top_halo_import import_and_run_back_to_back
    DR-H5  first = 0xFFFFFFF0, count = 0x20: a 32-bit first + count        low       first < ATOM_COUNT and count <= ATOM_COUNT - first, in two         top_halo export_range_and_decode_errors (both wrapped forms);
           passes the range check and the clear wraps into atoms 0-15                registered stages, no sum formed                                   model test_export_range_clears_nothing
    =====  ==============================================================  ========  =================================================================  ==========================================================================

@@ -57,7 +57,7 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          visible to firmware                             specification's rule that an import keeps exactly the records
                                                          before its failing position, and that a refused export clears
                                                          nothing, is checked by reading the accumulator RAMs of the
-                                                         simulated block (``top_halo``), with the RAMs in flops only
+                                                         simulated block (``top_halo`` and ``top_halo_import``), with the RAMs in flops only
    K23   an export cut short by a write error may have   the rows it read before the error response are zero and the rest
          cleared part of its range                       intact. The model clears none, and ``top_halo`` accepts either
                                                          value for each row of the range. Only an abort, which clears every

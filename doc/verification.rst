@@ -570,8 +570,8 @@ table.
                                  adjacent and back-to-back exports, RANGE one past the limit and for both
                                  wrapped ranges with nothing written or cleared, decode faults alone and
                                  combined, export write errors, NOT_LOADED for an export inside the
-                                 ``ATOM_COUNT`` of an atom load cut short by a read error and an abort,
-                                 imports of one record, of one atom at distances 1 to 6 flagged then clean
+                                 ``ATOM_COUNT`` of an atom load cut short by a read error and an abort
+   ``top_halo_import``           imports of one record, of one atom at distances 1 to 6 flagged then clean
                                  and clean then flagged, into one bank, of overflow bits and of wrapping
                                  adds, INDEX and LIST_FORMAT at the first, a middle and the last position and
                                  a word of 0xFFFF, read errors on records and index list with atom 0
@@ -583,7 +583,8 @@ table.
    ``top_build``                 the reduced water box built at a reach of 2 and of 1 on the minimum grid,
                                  then run with ``built`` against a run of the host list, periodic and open
                                  axes, empty cells and an empty home window, a dense cluster with lists over
-                                 256 entries, pairs at the list cutoff across every face of an orthorhombic
+                                 256 entries
+   ``top_build_lists``           pairs at the list cutoff across every face of an orthorhombic
                                  and a skewed box, exclusion partners in the own cell, in a halo cell, beyond
                                  the cutoff and named twice, cells out of x-fastest order with a halo block
                                  between home cells, capacity met exactly and passed by one word, abort and
@@ -659,9 +660,9 @@ outside it must give none. The box-change cases require ``CNT_GAP_MAX`` of at
 most 64 cycles over their runs, and each of their runs must give other forces
 under the box of the run before, so that a run that took a stale box fails.
 
-The error cases of ``top_halo`` read every accumulator of the stopped block
-through the hierarchy before the abort clears it and compare it with the
-model. After an abort every accumulator is zero and the atoms are not loaded,
+The error cases of ``top_halo`` and ``top_halo_import`` read every
+accumulator of the stopped block through the hierarchy before the abort clears
+it and compare it with the model. After an abort every accumulator is zero and the atoms are not loaded,
 so ``export_refused_not_loaded`` writes random forces and overflow bits into
 every accumulator row through the hierarchy, and into the model, before each
 refused export. The stopped block must then hold those rows unchanged and must

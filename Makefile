@@ -73,12 +73,12 @@ long_first = $(foreach scale,$(TIMEOUT_SCALES),$(foreach name,$(1),$(if $(filter
 # ----------------------------------------------------------------------------
 # The jobs of lint, test, coverage, elab, formal and mutants run in one make
 # under one limit of JOBS jobs, in the order listed: the short lint and
-# elaboration jobs, the mutant proofs, the coverage models, the proofs, then
-# tests and coverage runs module by module, longest first, and the mutant
-# test runs. The summaries follow, the test summary last.
+# elaboration jobs, the mutant proofs, the coverage models, tests and coverage
+# runs module by module, longest first, the proofs and the mutant test runs.
+# The summaries follow, the test summary last.
 CHECK_TARGETS = $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
-  $(MUTANT_PROOF_TARGETS) $(COVERAGE_MODEL_TARGETS) $(FORMAL_TARGETS) \
-  $(foreach name,$(TEST_ORDER),run-$(name) coverage-run-$(name)) $(MUTANT_TEST_TARGETS)
+  $(MUTANT_PROOF_TARGETS) $(COVERAGE_MODEL_TARGETS) \
+  $(foreach name,$(TEST_ORDER),run-$(name) coverage-run-$(name)) $(FORMAL_TARGETS) $(MUTANT_TEST_TARGETS)
 JOB_TIMES := $(PYTHON) dv/job_times.py
 
 check: $(VENV_STAMP)

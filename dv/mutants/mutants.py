@@ -285,7 +285,8 @@ def stopped_in_test(log):
 
 # Only a failed test case kills. A build error or a wall-clock time-out does
 # not, while the testbench's own cycle watchdog fails its test case. The test
-# runs under the module's own time limit.
+# runs under the module's own time limit and stops at its first failed case,
+# which already decides the row.
 def test_one(row, work, venv):
     shutil.rmtree(work / "test", ignore_errors=True)
     if not copy_tree(work / "tree", row):
@@ -300,6 +301,7 @@ def test_one(row, work, venv):
             f"TEST_DIR={work}/test",
         ],
         cwd=work / "tree",
+        env=dict(os.environ, COCOTB_MAX_FAILURES="1"),
         capture_output=True,
         text=True,
     )
@@ -316,9 +318,19 @@ def test_one(row, work, venv):
     return "killed" if status is not None and failed else "survived"
 
 
+# eqy puts each of its runs in a process group of its own and ends them on
+# SIGTERM, so it gets SIGTERM first and SIGKILL only if it is still there.
+def stop(process):
+    os.killpg(process.pid, signal.SIGTERM)
+    try:
+        return process.communicate(timeout=10)[0]
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        return process.communicate()[0]
+
+
 # eqy gets no -j: its make takes slots from the job server it inherits, or
-# runs one partition at a time. On a time-out its whole process group goes,
-# solvers included.
+# runs one partition at a time.
 def prove_one(row, job, work, timeout):
     work = work / "prove"
     copy_tree(work / "gold")
@@ -338,12 +350,10 @@ def prove_one(row, job, work, timeout):
     try:
         output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        (work / "eqy.log").write_text(output)
+        (work / "eqy.log").write_text(stop(process))
         return "timed out"
     except BaseException:
-        os.killpg(process.pid, signal.SIGKILL)
+        stop(process)
         raise
     (work / "eqy.log").write_text(output)
     return "proved" if process.returncode == 0 else f"not proved (status {process.returncode})"

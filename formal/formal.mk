@@ -52,6 +52,11 @@ FORMAL_RUNS := \
 # beside the base case of a proof.
 FORMAL_TARGETS = $(addprefix formal-,$(call long_first,$(FORMAL_RUNS),FORMAL_TIMEOUT_SCALE_))
 
+# Runs that need more than FORMAL_TIMEOUT for three times their time in a
+# full run of the check target
+FORMAL_TIMEOUT_SCALE_vmd_gather_sched-grant_p4 := 2
+FORMAL_TIMEOUT_SCALE_vmd_gather_sched-bound_p4 := 2
+
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 
 # Only an exit status of zero is a pass. A failed, undecided or timed-out

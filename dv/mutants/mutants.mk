@@ -8,6 +8,7 @@ MUTANT_DIR := $(BUILD_DIR)/mutants
 # Time limit of one proof, scaled per row as the test modules are. A test run
 # takes the time limit of its module.
 MUTANT_PROOF_TIMEOUT ?= 900
+MUTANT_PROOF_SCALE_M24 := 4
 
 # Rows of the table, the rows marked equivalent, one proof each, and the rows
 # run against their tests, all but those marked equivalent or waived

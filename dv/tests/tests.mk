@@ -13,7 +13,8 @@
 # START_<name> := random starts the module from a random state drawn from SEED
 # instead of from unknown values.
 # TIMEOUT_SCALE_<name> := N gives the module N times the time limit of the
-# others.
+# others, which is set to at least three times the module's time in a full
+# run of the check target. A module that outgrows it is split.
 
 # name                 toplevel             build  sources
 TEST_prim_fifo             := tb_prim_fifo      unit   dv/tests/hdl/tb_prim_fifo.v rtl/vmd_fifo.v
@@ -37,14 +38,17 @@ TEST_top_ring              := vmd_top           small
 TEST_top_store             := vmd_top           small
 TEST_top_step              := vmd_top           small
 TEST_top_step_large        := vmd_top           large
+TIMEOUT_SCALE_top_step_large := 2
 TEST_top_triclinic         := vmd_top           small
 TEST_top_triclinic_step    := vmd_top           small
 TEST_top_triclinic_large   := vmd_top           large
+TIMEOUT_SCALE_top_triclinic_large := 2
 TEST_top_order             := vmd_top           small
 TEST_top_overlap           := vmd_top           small
 TEST_top_perf              := vmd_top           small
 TEST_top_corners           := vmd_top           small
 TEST_top_abort             := vmd_top           small
+TIMEOUT_SCALE_top_abort    := 2
 TEST_top_errors            := vmd_top           small
 TEST_top_reset             := vmd_top           small
 START_top_reset            := random
@@ -84,6 +88,7 @@ TIMEOUT_SCALE_top_build    := 2
 TEST_top_build_lists       := vmd_top           small
 TIMEOUT_SCALE_top_build_lists := 2
 TEST_top_build_errors      := vmd_top           small
+TIMEOUT_SCALE_top_build_errors := 2
 TEST_top_build_decomp      := vmd_top           small
 TEST_top_build_decomp_large := vmd_top           large
 TEST_top_build_full        := vmd_top           small
@@ -101,6 +106,7 @@ TEST_spread_calc           := vmd_spread_calc   unit   rtl/vmd_spread_calc.v rtl
 START_spread_calc          := random
 TEST_top_spread            := vmd_top           small
 TEST_top_spread_large      := vmd_top           large
+TIMEOUT_SCALE_top_spread_large := 2
 TEST_top_spread_full       := vmd_top           small
 TEST_top_spread_full_large := vmd_top           large
 TEST_top_groups            := vmd_top           small

@@ -37,15 +37,13 @@ coverage_model = $(if $(COVERAGE_ACCESS_$(1)),$(1),$(firstword $(foreach other,$
 
 # Tests of the whole block drive only its ports. Its inner signals stay
 # private and its modules apart, which shrinks the C++ of the large build to
-# a third, so that it compiles in minutes. The few inner signals that the
-# halo modules of the small build reach are made public by COVERAGE_PUBLIC,
-# so that they share the model of the other small-build modules.
+# a third, so that it compiles in minutes. The few inner signals and scopes
+# that the halo and macro modules of the small build reach are made public by
+# COVERAGE_PUBLIC. A module that needs other access sets COVERAGE_ACCESS_<name>
+# and gets a model of its own.
 COVERAGE_PUBLIC := $(abspath dv/coverage_public.vlt)
 coverage_access = $(or $(COVERAGE_ACCESS_$(1)),$(if $(filter unit,$(call test_build,$(1))),--public-flat-rw,\
   --public-depth 1 -fno-inline $(if $(filter small,$(call test_build,$(1))),$(COVERAGE_PUBLIC))))
-
-# The macro module walks the design hierarchy and sees every scope
-COVERAGE_ACCESS_top_macros := --public-flat-rw
 
 # Random start state drawn from SEED
 coverage_start  = $(if $(filter random,$(or $(START),$(START_$(1)))),+verilator+rand+reset+2 +verilator+seed+$(SEED))

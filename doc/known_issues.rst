@@ -96,10 +96,6 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          ``spread_calc``. Its control mutants run ``top_spread``
    K36   two spread jobs that meet on one window slot    when the second job's first atom and the first job's last atom lie
          lose three cycles                               in one slot of the eight-atom window. No target is affected
-   K37   the equivalence wrapper of mutant M36 leaves    ``table_slot_taken.v`` predates the builder ports of the engine's
-         17 ports of the engine's jobs module            jobs module, so those inputs are free in both designs of the job.
-         unconnected                                     The job still proves and fails without its mask, but it no longer
-                                                         wraps the module's whole port list
    K38   the total of the ten group sums of each energy  at 2-bit slices the proof was still open after five minutes,
          is proved at 1-bit slices only                  because the solver has to reorder the ten-term sum. At the real
                                                          32-bit slices each sum is proved against its own reference, and

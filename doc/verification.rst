@@ -1254,12 +1254,27 @@ queue, reader and output counted as control units and its datapath modules as
 datapath units. M49 was dropped because it does not build: it turns the step
 of a generate loop into a decrement, so the loop never ends, which Verilator
 refuses as an infinite loop and the simulator never finishes elaborating.
+Rows M52 to M57 were drawn for the per-group energy sums and the per-atom
+spread weights from the lines added or changed since release 1.4, three in
+control and three in datapath units, with ``--seed 15``. The group sum
+module (``vmd_pipe_groups``) is counted with the force pipeline as a datapath
+unit, and the descriptor engine's modules and the reduction unit keep their
+kinds (control and datapath).
+Six of the 74 datapath lines that the draw could pick stand in the spread
+datapath, and it picked none of them. The three control rows fell in the
+engine's job sequencer, and the datapath rows in the group sum module, the
+force pipeline's group pair register and the reduction unit's group read-out.
+Twelve rows (M11, M17, M20, M22, M23, M25 to M27, M36, M37, M47 and M48) moved
+with the new lines and were followed. The formatter realigned the line of M21
+when the group read-out was added, leaving the statement unchanged, so the
+row was moved to its new line with its old and new text realigned in the
+same way. No row was dropped at this draw.
 
 A run that a checker assertion stops leaves no results file. Such a run counts
 as a kill when its log shows a test case running and failing, and as no build
 otherwise.
 
-The table holds 48 rows, 24 in control and 24 in datapath units. The
+The table holds 54 rows, 27 in control and 27 in datapath units. The
 following table lists them.
 
 .. csv-table:: Mutant table (deliberate test bugs)
@@ -1267,12 +1282,12 @@ following table lists them.
    :delim: tab
    :header-rows: 1
 
-The run kills 41 rows with failed test cases. Rows M07, M24, M28, M30, M36,
-M40 and M48 survive their tests and are proved equivalent with eqy, by the jobs in
-``dv/mutants/equiv``, because the team's equivalence checker compares a
-netlist with its RTL and refused two RTL copies. No row is waived.
-``make mutants`` runs the tests of the killed rows and the proofs, and fails
-on a survivor without a verdict or on a proof that does not pass. The
+The run kills 44 rows with failed test cases. Rows M07, M24, M28, M30, M36,
+M40, M48, M52, M53 and M57 survive their tests and are proved equivalent with
+eqy, by the jobs in ``dv/mutants/equiv``, because the team's equivalence
+checker compares a netlist with its RTL and refused two RTL copies. No row is
+waived. ``make mutants`` runs the tests of the killed rows and the proofs, and
+fails on a survivor without a verdict or on a proof that does not pass. The
 verdicts are given in the following table.
 
 .. csv-table:: Mutant verdicts
@@ -1310,7 +1325,41 @@ checked, before the job is offered, and the spread unit takes it only with
 ``spr_job_first`` masked with ``spr_job_valid``, through the wrapper
 ``spread_first_taken.v``, and proves the valid register in one piece with the
 first atom. Without the mask the same job fails, with the all-ones value on
-the port in the first cycle after reset.
+the port in the first cycle after reset. The wrappers ``table_slot_taken.v``
+and ``spread_first_taken.v`` now carry the whole port lists of the engine's
+jobs and sequencer modules, which had gained the list builder and group
+ports, so no input is left undriven in either job. Each job still fails
+without its mask.
+
+M52 changes the reset value of the engine's group read-out clear flag, which
+it drives on ``groups_clear``. The flag is loaded when a STORE_GROUPS starts,
+and the reduction unit samples it only with ``groups_start``, which needs the
+group job flag that only that descriptor sets. The job ``groups_clear_reset``
+therefore compares ``groups_clear`` masked with ``groups_start``, through the
+wrapper ``groups_clear_taken.v``, and proves the group job flag and the start
+register in one piece with the clear flag. Without the mask the same job
+fails. M53 changes the reset value of the group job flag itself. The flag
+selects the read-out busy input only in the collect and store states, which
+are entered only by a store, export or STORE_GROUPS start that loads it, so
+the job ``groups_job_reset`` proves the job state and the busy select in one
+piece with the flag, at the jobs module's own ports. M57 changes the reset and
+abort value of the reduction unit's read-out carry. The carry is cleared
+together with the stage 3 valid and reloaded in the next cycle, and the high
+slice adds it only for a valid stage 3 sum, so the job ``group_carry_reset``
+proves the valid and the high slice nets in one piece with the carry, at the
+unit's own ports. Each of the three jobs fails on a fault that is not
+equivalent: M52's with the clear flag set at every STORE_GROUPS, M53's with
+the group job flag cleared at STORE_GROUPS and M57's with the carry reload
+taken as an OR of its two terms.
+
+Every job proves with the ``abc pdr`` engine alone. eqy's ``sat`` strategy,
+which most jobs tried first until release 1.5, can pass a sequential
+partition that differs. It sets every initial register value undefined and
+also requires the gate design's free initial values to be defined, so its
+base case has no model. With the mask of its wrapper removed, the M52 job
+passed with the ``sat`` strategy on a partition whose output differs one
+cycle after reset, and it fails with pdr. The strategy was taken out of
+every job, and all ten jobs were proved again with pdr.
 
 The scatter unit's read-out was rewritten for exports, so the job
 ``scatter_store_reset`` keeps the new read-out in the piece proved with the
@@ -1327,21 +1376,33 @@ M11 ran into the wall-clock limit of its test module, which had grown by the
 spread cases. M31 and M32 were moved to their lines with ``mutants.py follow``,
 the descriptor engine module was given twice the time limit
 (``TIMEOUT_SCALE_desc_engine``), and the three rows were run again alone, each
-killed. The wall-clock times of the proofs in the following table are those of
-the release 1.2 run of each eqy job, and for M48 that of its own run.
+killed.
+
+For release 1.5 the six new rows and the twelve tested rows whose lines or
+surrounding code changed (M11, M17, M20 to M23, M25 to M27, M37, M47 and
+M50) were run against their tests with ``mutants.py test``, three at a time,
+after the modules ``reduce``, ``desc_engine``, ``force_pipe`` and
+``spread_calc`` had passed on the unchanged tree. All twelve and M54 to M56
+were killed, and M52, M53 and M57 survived. The ten proofs were then run with
+pdr alone, three at a time, and each passed. ``make mutants`` as a whole was
+not run. The wall-clock times of the proofs in the following table are eqy's
+own times in that run.
 
 .. table:: Equivalence proofs of the surviving rows
 
    ===  ========================  ======  ========
    Row  Job                       Result  Time (s)
    ===  ========================  ======  ========
-   M07  window_first_tag          proved  175
-   M24  scatter_store_reset       proved  1153
-   M28  accum_forward_reset       proved  8
-   M30  type_table_extend         proved  9
-   M36  table_slot_reset          proved  10
-   M40  import_record_left_reset  proved  151
-   M48  spread_first_reset        proved  7
+   M07  window_first_tag          proved  45
+   M24  scatter_store_reset       proved  1096
+   M28  accum_forward_reset       proved  32
+   M30  type_table_extend         proved  13
+   M36  table_slot_reset          proved  83
+   M40  import_record_left_reset  proved  91
+   M48  spread_first_reset        proved  103
+   M52  groups_clear_reset        proved  64
+   M53  groups_job_reset          proved  44
+   M57  group_carry_reset         proved  68
    ===  ========================  ======  ========
 
 

@@ -23,10 +23,6 @@ gate-nomatch d_fwd2_reg,d_valid_reg,e_sum_next,high_*,base_flag,wrapped
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 4
-
 [strategy pdr]
 use sby
 engine abc pdr

@@ -29,10 +29,6 @@ gate-nomatch state_*,busy,running,begin_job,rec_left_*,rec_job_beats,rec_off_sum
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 4
-
 # The run time of pdr on the record address registers varies widely between
 # runs of the same model, so a run that takes over two minutes is started
 # again.

@@ -30,10 +30,6 @@ gate-nomatch *.store_row,bank_store_*,rd_*_reg,hold_*,pick_*,u_out_fifo.in_*,u_o
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 6
-
 [strategy pdr]
 use sby
 engine abc pdr

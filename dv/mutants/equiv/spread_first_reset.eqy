@@ -25,10 +25,6 @@ join *
 [partition *]
 sticky *spread_take,*spr_job_valid
 
-[strategy sat]
-use sat
-depth 4
-
 [strategy pdr]
 use sby
 engine abc pdr

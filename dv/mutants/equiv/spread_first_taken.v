@@ -37,6 +37,7 @@ module spread_first_taken (
     sched_idle,
     scatter_idle,
     reduce_busy,
+    groups_busy,
     dma_idle,
     dma_wr_idle,
     imp_idle,
@@ -133,6 +134,7 @@ module spread_first_taken (
   input wire sched_idle;
   input wire scatter_idle;
   input wire reduce_busy;
+  input wire groups_busy;
   input wire dma_idle;
   input wire dma_wr_idle;
   input wire imp_idle;
@@ -227,6 +229,7 @@ module spread_first_taken (
       .sched_idle       (sched_idle),
       .scatter_idle     (scatter_idle),
       .reduce_busy      (reduce_busy),
+      .groups_busy      (groups_busy),
       .dma_idle         (dma_idle),
       .dma_wr_idle      (dma_wr_idle),
       .imp_idle         (imp_idle),

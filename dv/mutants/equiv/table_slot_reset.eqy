@@ -25,10 +25,6 @@ join *
 [partition *]
 sticky *tload_req_valid
 
-[strategy sat]
-use sat
-depth 4
-
 [strategy pdr]
 use sby
 engine abc pdr

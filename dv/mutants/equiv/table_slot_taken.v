@@ -18,6 +18,8 @@ module table_slot_taken (
     head_addr,
     head_first,
     head_idx_addr,
+    head_cell_addr,
+    head_excl,
     needed_slots,
     aload_req_valid,
     aload_req_ready,
@@ -53,6 +55,16 @@ module table_slot_taken (
     imp_rec_addr,
     imp_idx_addr,
     imp_done,
+    lb_start,
+    lb_list_addr,
+    lb_capacity,
+    lb_cell_addr,
+    lb_excl_addr,
+    lb_excl,
+    lb_done,
+    write_err,
+    lb_nlists,
+    lb_npairs,
     scatter_idle,
     cursor_hold,
     import_active,
@@ -62,7 +74,16 @@ module table_slot_taken (
     run_not_loaded,
     ntypes,
     loaded,
-    atom_count
+    atom_count,
+    list_built,
+    built_addr,
+    built_nlists,
+    built_npairs,
+    built_beats,
+    groups_start,
+    groups_clear,
+    groups_abort,
+    groups_busy
 );
 
   `include "vmd_defs.vh"
@@ -79,10 +100,12 @@ module table_slot_taken (
   input wire [KIND_W-1:0] head_kind;
   input wire head_clear;
   input wire [DESC_ARG_W-1:0] head_arg;
-  input wire [IMPORT_COUNT_W-1:0] head_count;
+  input wire [DESC_COUNT_W-1:0] head_count;
   input wire [ADDR_W-1:0] head_addr;
   input wire [ATOM_W-1:0] head_first;
   input wire [ADDR_W-1:0] head_idx_addr;
+  input wire [ADDR_W-1:0] head_cell_addr;
+  input wire head_excl;
   input wire [SLOTS-1:0] needed_slots;
   output wire aload_req_valid;
   input wire aload_req_ready;
@@ -118,6 +141,16 @@ module table_slot_taken (
   output wire [ADDR_W-1:0] imp_rec_addr;
   output wire [ADDR_W-1:0] imp_idx_addr;
   input wire imp_done;
+  output wire lb_start;
+  output wire [ADDR_W-1:0] lb_list_addr;
+  output wire [DESC_COUNT_W-1:0] lb_capacity;
+  output wire [ADDR_W-1:0] lb_cell_addr;
+  output wire [ADDR_W-1:0] lb_excl_addr;
+  output wire lb_excl;
+  input wire lb_done;
+  input wire write_err;
+  input wire [DESC_COUNT_W-1:0] lb_nlists;
+  input wire [DESC_NPAIRS_W-1:0] lb_npairs;
   input wire scatter_idle;
   output wire cursor_hold;
   output wire import_active;
@@ -128,6 +161,15 @@ module table_slot_taken (
   output wire [NTYPES_W-1:0] ntypes;
   output wire [LOADED_W-1:0] loaded;
   output wire [ATOM_CNT_W-1:0] atom_count;
+  output wire list_built;
+  output wire [ADDR_W-1:0] built_addr;
+  output wire [DESC_COUNT_W-1:0] built_nlists;
+  output wire [DESC_NPAIRS_W-1:0] built_npairs;
+  output wire [JOB_BEATS_W-1:0] built_beats;
+  output wire groups_start;
+  output wire groups_clear;
+  output wire groups_abort;
+  input wire groups_busy;
 
   wire [SLOT_W-1:0] slot;
 
@@ -147,6 +189,8 @@ module table_slot_taken (
       .head_addr       (head_addr),
       .head_first      (head_first),
       .head_idx_addr   (head_idx_addr),
+      .head_cell_addr  (head_cell_addr),
+      .head_excl       (head_excl),
       .needed_slots    (needed_slots),
       .aload_req_valid (aload_req_valid),
       .aload_req_ready (aload_req_ready),
@@ -182,6 +226,16 @@ module table_slot_taken (
       .imp_rec_addr    (imp_rec_addr),
       .imp_idx_addr    (imp_idx_addr),
       .imp_done        (imp_done),
+      .lb_start        (lb_start),
+      .lb_list_addr    (lb_list_addr),
+      .lb_capacity     (lb_capacity),
+      .lb_cell_addr    (lb_cell_addr),
+      .lb_excl_addr    (lb_excl_addr),
+      .lb_excl         (lb_excl),
+      .lb_done         (lb_done),
+      .write_err       (write_err),
+      .lb_nlists       (lb_nlists),
+      .lb_npairs       (lb_npairs),
       .scatter_idle    (scatter_idle),
       .cursor_hold     (cursor_hold),
       .import_active   (import_active),
@@ -191,7 +245,16 @@ module table_slot_taken (
       .run_not_loaded  (run_not_loaded),
       .ntypes          (ntypes),
       .loaded          (loaded),
-      .atom_count      (atom_count)
+      .atom_count      (atom_count),
+      .list_built      (list_built),
+      .built_addr      (built_addr),
+      .built_nlists    (built_nlists),
+      .built_npairs    (built_npairs),
+      .built_beats     (built_beats),
+      .groups_start    (groups_start),
+      .groups_clear    (groups_clear),
+      .groups_abort    (groups_abort),
+      .groups_busy     (groups_busy)
   );
 
 endmodule

@@ -16,10 +16,6 @@ prep -top vmd_type_table
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 4
-
 [strategy pdr]
 use sby
 engine abc pdr

@@ -35,15 +35,16 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
                                                          it
-   K16   continuous integration takes about 46 minutes   46 minutes (2,769 s) in a clean-clone run of ``.ci/run`` with an
-         on an eight-core machine, over the half hour    empty HOME on an eight-core machine that also ran two full-box
-         it aims at                                      simulations and proof jobs, with a load average of 11 to 16.
-                                                         ``make check`` now runs elaboration, proofs and mutants (20 and
-                                                         19 minutes) beside lint and tests (27) and coverage (19), so the
-                                                         run takes the longer lane. The proofs of that run still held one
-                                                         task that ran to its 900 s limit, since replaced by the shorter
-                                                         tasks of the Verification document, section 4.2. The release 1.3
-                                                         run took 51 minutes. A two-core machine needs longer
+   K16   continuous integration has been timed on a      one clean-clone run of ``.ci/run`` with an empty HOME and
+         loaded eight-core machine only, and needs       ``CI=true``, every job under one limit of eight, took 55 minutes
+         about 1 hour 40 minutes on two cores            (3,220 s of jobs) on an eight-core machine that other work loaded
+                                                         to a load average of 7 to 15. All passed but the proof of one
+                                                         mutant row, whose limit was then raised (Verification, section
+                                                         8.3). From the processor time of its jobs, with the changes made
+                                                         since, the run needs about half an hour on eight idle cores and
+                                                         1 hour 40 minutes on two. Release 1.5's group sums add to both.
+                                                         The two runs on an idle eight-core machine that release needs:
+                                                         not yet made
    K17   the reference model keeps the fraction sign     the Interface Specification clears the sign of a zero component
          of a component whose distance is zero           and the RTL follows it. No force, energy or virial depends on it,
                                                          so no test can see the difference

@@ -758,7 +758,7 @@ module of one pipeline is proved at its real 32-bit slices, and the total of
 its sums at 1-bit slices. Each harness in
 ``formal/`` wraps one module, states its environment as assumptions and each
 property as one expression per assertion. ``make formal`` runs every task with
-a time limit of ``FORMAL_TIMEOUT`` seconds (900 by default), and a failed,
+the time limits of section 8.2 (900 s by default), and a failed,
 undecided or timed-out proof fails it. Every property is also written as a
 concurrent assertion in the module's bound checker, so that every simulation
 checks it as well.
@@ -1413,10 +1413,12 @@ The simulator counts no line or branch coverage, so ``make coverage`` runs
 every module of ``dv/tests/tests.mk`` a second time under Verilator, with line
 and branch coverage of ``rtl/``, the cover properties of the checkers and
 every assertion enabled. Modules with the same toplevel and sources share one
-model, so the small build is compiled three times (with and without the RAM
-macro models, and once with every scope visible for ``top_halo``, which reads
-the accumulator RAMs after an error stop), the large build once and each unit
-testbench once. Every module runs
+model, so the small build is compiled twice (with and without the RAM macro
+models), the large build once and each unit testbench once. The top-level
+models keep their inner signals private, but for the accumulator rows that
+the halo modules read and set through the hierarchy and the RAM tiles that the
+macro module looks up, which ``dv/coverage_public.vlt`` makes public in the
+small build. Every module runs
 on ``SEED`` from its usual start state, and the counts of all modules are
 merged. A line or branch reached by any instance in any build counts as
 reached, so the figures cover both builds. The large build is run by
@@ -1516,9 +1518,7 @@ stage. Every line and branch of the spread unit is reached.
    cover points reached                        all       175 of 175          ``make coverage``
    ==========================================  ========  ==================  ===================
 
-The whole continuous integration script took 46 minutes in that run, on an
-eight-core machine that also ran two full-box simulations and proof jobs
-(Known Issues, K16).
+Section 8 gives the run time of the continuous integration script.
 
 7. Sign-off
 ===========
@@ -1836,3 +1836,153 @@ The first run of this case found ``s_axil_bresp``, ``s_axil_rresp``,
 ``m_axi_wlast`` unknown, in the netlist and the RTL alike. Their registers are
 now reset, and the length, strobe and last registers load only with a
 transfer.
+
+
+
+8. Continuous integration
+=========================
+
+8.1 Job limit
+-------------
+
+``make check`` runs the jobs of ``lint``, ``test``, ``coverage``, ``elab``,
+``formal`` and ``mutants`` in one make with one job server of ``JOBS`` slots,
+by default the number of cores that ``nproc`` gives. A make below it, such as
+the compile of a coverage model, a mutant's test run or the make that eqy
+starts, takes its slots from the same server and never gets a ``-j`` of its
+own, because GNU make would then open a second server beside the first. A
+target run alone, such as ``make test`` or ``make mutants``, runs the same jobs
+under the same limit. The work that a tool could spread over several cores is
+held to the limit as the following table gives.
+
+.. table:: Parallel work inside a job
+
+   ===============  ===========================================  ============================================
+   Job              Parallel work                                Held to the limit by
+   ===============  ===========================================  ============================================
+   test module      simulator build and run threads, NumPy       one thread each, OpenBLAS and OpenMP at one
+   coverage model   verilation threads, C++ compile              one verilation thread, compile on the server
+   coverage run     NumPy                                        OpenBLAS and OpenMP at one
+   proof task       base case and induction side by side         SymbiYosys takes a slot for the second
+   mutant proof     eqy partitions                               eqy's make on the server, without ``-j``
+   mutant test run  the make of its module in the mutant's tree  that make on the server
+   ===============  ===========================================  ============================================
+
+The jobs start in the order of the ``check`` target: lint and elaboration, the
+mutant proofs, the coverage models with the large build first, each test
+module with its coverage run, the proof tasks and last the mutant test runs.
+Within each group a job with a larger time limit starts first, so that no long
+job is left for the end. A mutant's test run stops at its first failed test
+case, which decides the row.
+
+Every job writes one line, ``wall N cpu M``, to a file named ``seconds`` in its
+result folder (``<task>.seconds`` for a proof task). ``cpu`` is the processor
+time of all processes that the job waited for. ``make check`` prints the
+slowest jobs and the totals before the test summary, and
+``python3 dv/job_times.py --all build/test build/coverage build/formal build/mutants``
+lists every job.
+
+8.2 Time limits
+---------------
+
+Every job has a wall-clock limit that guards against a hang. A time-out is
+never a pass, and inside a test case the testbench's cycle watchdog decides a
+hang. Each limit is at least three times the job's wall time in a full run of
+``.ci/run``. A test module that grows past a third of its limit is split, by
+moving whole cases with their seeds and checks into a new module, before its
+scale is raised. A new module takes the default limit until a full run shows
+that it needs a scale. The limits are given in the following table.
+
+.. table:: Wall-clock limits
+
+   ===============  =======================================================  ===========
+   Job              Limit                                                    Default (s)
+   ===============  =======================================================  ===========
+   test module      ``TEST_TIMEOUT`` x ``TIMEOUT_SCALE_<module>``            600
+   coverage run     that of its test module
+   coverage model   ``COVERAGE_TIMEOUT`` for each step                       5,400
+   proof task       ``FORMAL_TIMEOUT`` x ``FORMAL_TIMEOUT_SCALE_<task>``     900
+   mutant test run  that of its test module
+   mutant proof     ``MUTANT_PROOF_TIMEOUT`` x ``MUTANT_PROOF_SCALE_<row>``  900
+   ===============  =======================================================  ===========
+
+The jobs with a scale are given in the following table with their wall times
+in the run of section 8.3. ``top_build`` and ``top_halo`` were split after
+that run, so their parts are given with the summed times of their cases.
+``desc_engine`` is given with its longest mutant run in that run, made before
+a mutant run stopped at its first failed case. The proof of M24 ran into the
+limit of 900 s that it had in that run, so its time is that of a run alone
+with two slots.
+
+.. table:: Scaled jobs
+
+   =============================  =====  =======  ================  =========
+   Job                            Scale  Run (s)  Coverage run (s)  Limit (s)
+   =============================  =====  =======  ================  =========
+   ``top_build``                  2      262      172               1,200
+   ``top_build_lists``            2      377      208               1,200
+   ``top_build_errors``           2      272      235               1,200
+   ``top_halo``                   2      160      155               1,200
+   ``top_halo_import``            2      166      243               1,200
+   ``top_halo_decomp_large``      2      150      97                1,200
+   ``top_spread_large``           2      311      89                1,200
+   ``top_triclinic_large``        2      261      161               1,200
+   ``top_abort``                  2      224      140               1,200
+   ``top_step_large``             2      203      87                1,200
+   ``desc_engine``                2      341      54                1,200
+   ``vmd_gather_sched-bound_p4``  2      369                        1,800
+   ``vmd_gather_sched-grant_p4``  2      272                        1,800
+   mutant proof of M24            4      997                        3,600
+   =============================  =====  =======  ================  =========
+
+8.3 Measured run
+----------------
+
+One clean-clone run of ``.ci/run`` with an empty ``HOME`` and ``CI=true`` was
+made on the RTL of release 1.4 with the job limit of section 8.1, on an
+eight-core machine on which other work ran at the same time. The one-minute
+load average stayed between 7 and 15 (median 12), where the run alone gives
+8. The run took 55 minutes, 3,220 s of them in the jobs of ``make check`` and
+the rest in the packages and the Python environment. Every test passed (353
+cases, with the 18 full-box cases skipped), coverage reached the figures of
+section 6.3, every proof task passed, and 47 of the 48 mutant rows passed. The
+proof of M24 ran into the limit of 900 s that its job had then, and has 3,600
+s since. The 226 jobs that ended took 19,959 s of wall time and 12,126 s of
+processor time: 3,718 s in coverage models, 3,430 s in test modules, 2,299 s in
+coverage runs, 1,559 s in proof tasks and 1,120 s in mutant jobs. The slowest
+fifteen jobs of that run are given in the following table.
+
+.. table:: Slowest jobs of the measured run
+
+   =========================================  ========  =============
+   Job                                        Wall (s)  Processor (s)
+   =========================================  ========  =============
+   ``coverage/model_top_macros``              1,458     1,009
+   ``coverage/model_top_build_decomp_large``  1,429     644
+   ``coverage/model_top_halo``                1,336     935
+   ``mutants/M24``                            901       18
+   ``coverage/model_top_abort``               900       377
+   ``test/top_build``                         646       392
+   ``coverage/top_halo``                      401       273
+   ``coverage/model_force_pipe``              394       168
+   ``coverage/top_build``                     383       286
+   ``formal/vmd_gather_sched-bound_p4``       369       230
+   ``mutants/M11``                            341       280
+   ``test/top_halo``                          330       256
+   ``test/top_spread_large``                  311       166
+   ``coverage/model_gather_sched``            296       111
+   ``test/top_build_errors``                  272       190
+   =========================================  ========  =============
+
+The changes made after that run were measured alone, with their processor
+times. The halo modules share the small build's model, which took 450 s
+instead of 377 s and drops the 935 s of a model with every signal public. The
+macro model took 446 s instead of 1,009 s. The halo coverage run took 190 s
+instead of 273 s. The 41 mutant test runs killed their rows again in 259 s
+instead of 925 s. The proof of M24 took 1,930 s when run to its end alone.
+With these the run's jobs take about 11,900 s of processor time. The jobs
+keep to the job limit, so that time spread over eight idle cores gives about
+25 minutes, and over two cores about 99 minutes. The longest job, the proof
+of M24, is shorter than either. With the packages and the Python environment
+that is about half an hour on eight cores and 1 hour 40 minutes on two (Known
+Issues, K16).

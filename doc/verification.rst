@@ -1813,14 +1813,17 @@ writes the memory image and the register writes from the model's scenario
 code and compares every byte of the 512 force records and the trailer with
 the model.
 
-The results of ``make gates`` on the RTL of release 1.4 are given in the
-following table. The small build synthesized to 1,015,601 cells, and the
-simulation took 18 s. The short step runs neither BUILD_LIST nor
-SPREAD_CHARGES, so the netlists of the list builder and the spread unit are
-checked only for known control outputs from reset. Among these are
-``m_axis_grid_tvalid``, which must be low in reset, and ``m_axis_grid_tlast``,
-with ``m_axis_grid_tready`` held high. The step ends with the fence interrupt
-3,480 cycles after the first register write.
+The results of ``make gates`` on the RTL of release 1.5 at commit 8a236e0 are
+given in the following table. The small build synthesized to 1,036,879 cells
+in about 2 minutes with four threads, and the simulation took 18 s. The whole
+target took 147 s. The short step runs neither BUILD_LIST nor SPREAD_CHARGES,
+so the netlists of the list builder and the spread unit are checked only for
+known control outputs from reset. Among these are ``m_axis_grid_tvalid``,
+which must be low in reset, and ``m_axis_grid_tlast``, with
+``m_axis_grid_tready`` held high. The step's RUN_PAIRS leaves the ``groups``
+flag clear and no STORE_GROUPS follows, so no group sum of the netlist is
+compared with the model. The step ends with the fence interrupt 3,480 cycles after the
+first register write.
 
 .. table:: Gate-level cases
 

@@ -212,7 +212,7 @@ in the following table.
           potential energy 1 u and the group sums 0, and a saturating               group sums take the dispersion-plus-repulsion sum and the          (``top_groups``, ``top_groups_store``, ``top_groups_full``);
           conversion gives MAX against MAX + C                                      electrostatic lane energy with no rounding of their own            ``top_groups`` near_coincident_pairs_at_the_floor
    DR-G2  each of the four slice loops needs its own ten-way selection,   low       the figures are restated, and STORE_GROUPS reads sum by sum, each  ``make synth`` cell and register counts of the force pipeline and the
-          the carried group data add about 300 flops per pipeline, and              sum from every pipeline before the next, into one running total    reduction unit before and after (Verification, section 7);
+          the carried group data add about 300 flops per pipeline, and              sum from every pipeline before the next, into one running total    reduction unit before and after (README, section 5);
           a read-out of every sum of one pipeline before the next would                                                                                ``top_groups_store`` store_groups_read_out_time; ``top_groups_full_large``
           need twenty running totals in the reduction unit                                                                                             groups_reduced_box_large; ``reduce`` test_group_readout
    =====  ==============================================================  ========  =================================================================  ==========================================================================

@@ -25,13 +25,15 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          the pops of the same cycle                      does not change any result
    K7    one-entry lists issue at about 8 cycles per     no target covers it, and water-box lists are about 100 entries
          list                                            long
-   K14   the builds meet the clock by 4 ps (small) and   by the synthesis estimate of ``make synth``. The latest paths of
-         68 ps (large) by the synthesis estimate         both builds lie in force pipeline logic that did not change in
-                                                         release 1.4, the energy sum of the small build and a dispersion
-                                                         lane's Horner step of the large build, each within the one-add
-                                                         rule. The spread unit alone estimates 8 ps (small) and 17 ps
-                                                         (large, ``make synth-<build>-vmd_spread``). The unit layouts have
-                                                         at least 278 ps of setup slack at the slow corner
+   K14   the builds meet the clock by 9 ps (small) and   by the synthesis estimate of ``make synth``. The latest path of
+         32 ps (large) by the synthesis estimate         the small build lies in the list streamer and that of the large
+                                                         build in the reduction unit's group read-out adder. The force
+                                                         pipeline, estimated once for all pipelines of the large build,
+                                                         has a dispersion lane's Horner step to partial product path at
+                                                         0.03 ps, logic that did not change in release 1.5. The spread
+                                                         unit alone estimates 8 ps (small) and 17 ps (large,
+                                                         ``make synth-<build>-vmd_spread``). The unit layouts have at
+                                                         least 211 ps of setup slack at the slow corner
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
                                                          it
@@ -84,10 +86,11 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K31   the BUILD_LIST top-level decomposition on the   every region's window spans the whole four-cell grid, so every
          reduced box duplicates no cell                  region holds all 768 atoms. Duplicated cells are tested by the
                                                          full-box split of the large build in ``make test-full`` only
-   K32   the gate-level case runs neither BUILD_LIST     ``make gates`` runs a short step of loads, one RUN_PAIRS and a
-         nor SPREAD_CHARGES                              store, so the netlists of the list builder and the spread unit are
-                                                         checked only for known control outputs from reset. Their routed
-                                                         netlists are proved equal to their RTL
+   K32   the gate-level case runs neither BUILD_LIST     ``make gates`` runs a short step of loads, one RUN_PAIRS without
+         nor SPREAD_CHARGES nor STORE_GROUPS             ``groups`` and a store, so the netlists of the list builder, the
+                                                         spread unit and the group sums are checked only for known
+                                                         control outputs from reset. Their routed netlists are proved
+                                                         equal to their RTL
    K33   an error report, an abort and a FENCE,          the spread unit sends every beat it owes before it is idle, so a
          LOAD_ATOMS or BUILD_LIST behind a spread wait   grid unit that never takes a beat holds them without a bound. The
          for the grid unit without a bound               Interface Specification, section 8.8, makes taking every beat a
@@ -128,4 +131,15 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K44   the reduction unit's cover point of an abort    the engine clears the group sums only after an abort's drain,
          during a group read-out is reached only in its  which lets a read-out finish, so at the top level no abort meets
          unit test                                       a read-out. ``reduce`` test_group_abort reaches the point
+   K45   the spread datapath's unit test no longer       the datapath now forms an atom's weights once and holds them for
+         offers the planes of different atoms in any     its four planes, so it takes the planes of one atom in order, as
+         order                                           the spread unit always sends them. That case of ``spread_calc``
+                                                         (test_single_planes) was replaced by test_gaps_and_last, which
+                                                         offers whole atoms with idle cycles between any two planes, and
+                                                         the checker asserts the order (a_plane_order, a_atom_fields)
+   K46   the spread datapath's operands proof holds      with ``advance`` free the solver time doubled with every step and
+         ``advance`` high                                passed ten minutes at step 18. Under stalls the operands rest on
+                                                         every datapath register being written only with ``advance``, on
+                                                         the flow task, which leaves ``advance`` free, and on the
+                                                         simulation tests
    ====  ==============================================  ================================================================

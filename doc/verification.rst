@@ -1526,8 +1526,8 @@ Section 8 gives the run time of the continuous integration script.
 7.1 Unit layouts
 ----------------
 
-The small build synthesizes to about 1.02 million cells and the large build
-to about 3.58 million (``make synth``), so the block is laid out unit by unit.
+The small build synthesizes to about 1.04 million cells and the large build
+to about 3.69 million (``make synth``), so the block is laid out unit by unit.
 ``make pnr`` synthesizes each unit alone with the block's constraints and lays
 it out with the stock OpenROAD-flow-scripts flow from the
 one configuration in ``pnr/``, on ASAP7 at the slow (WC) and fast (BC) corners
@@ -1604,11 +1604,11 @@ picoseconds and times in minutes, synthesis included.
    vmd_scatter             4 banks      58,740   48      716.1     32.6     1261.9    20.6     0      4.9      pass
    vmd_dma                 small build  65,111   16      462.1     23.8     1246.3    18.6     0      3.6      pass
    vmd_atom_store          small build  17,679   16      1273.9    31.5     1611.2    27.2     0      1.4      pass
-   vmd_desc_engine         small build  27,904   0       278.0     14.2     1151.3    14.8     0      2.2      pass
+   vmd_desc_engine         small build  27,841   0       211.2     11.6     1115.2    10.8     0      1.3      pass
    vmd_gather_sched        small build  14,218   0       595.0     56.9     1181.3    20.8     0      2.6      pass
    large-vmd_gather_sched  large build  107,431  0       282.3     50.9     1072.4    16.8     0      11.2     pass
    vmd_regs                small build  6,388    0       1229.3    41.0     1367.1    18.2     0      0.8      pass
-   vmd_reduce              small build  6,375    0       688.4     48.1     1609.2    22.3     0      2.4      pass
+   vmd_reduce              small build  11,457   0       576.4     51.4     1560.7    15.6     0      1.1      pass
    vmd_halo_import         small build  12,025   8       1065.1    39.9     1372.9    19.9     0      2.0      pass
    vmd_list_builder        small build  162,034  24      454.2     31.6     1168.1    15.6     0      6.1      pass
    vmd_spread              small build  41,629   0       342.4     41.4     1393.5    17.8     0      3.5      pass
@@ -1655,18 +1655,19 @@ cores (``PNR_CORES=4``) on the RTL of release 1.5 with the group sums, with
 its sub-modules kept (section 7.2), while test jobs loaded the machine.
 Synthesis estimated 6 ps of setup slack for it. Both gather scheduler rows
 were run on the RTL whose drain wait follows that ``PIPE_LAT``. The list
-streamer and reduction unit did not change for triclinic boxes and were rerun
-with the new port timing. The scatter unit and halo import unit rows come
+streamer did not change for triclinic boxes and was rerun with the new port
+timing. The descriptor engine and reduction unit rows come from the RTL of
+release 1.5 with STORE_GROUPS and the group read-out, laid out with two cores
+each on a machine shared with test and proof jobs. The scatter unit and halo import unit rows come
 from the RTL with halo export and import, laid out one at a time. The halo
 import unit keeps its 32-beat index buffer in eight
 ``fakeregfile_64x64`` macros. The list builder and DMA rows come from the RTL
 of release 1.3, laid out one at a time with two cores each on a machine
 shared with test jobs. The list builder is laid out flat at the small build's
 size with its cell RAM in 16 ``fakeregfile_128x64`` macros and its output
-buffer in eight ``fakeregfile_64x64`` macros. The atom store, descriptor
-engine and register block rows come from the RTL of release 1.4, with charge
-spreading, laid out two at a time with two cores each on a machine shared
-with test jobs, the descriptor engine beside the full-size synthesis. The
+buffer in eight ``fakeregfile_64x64`` macros. The atom store and register
+block rows come from the RTL of release 1.4, with charge spreading, laid out
+two at a time with two cores each on a machine shared with test jobs. The
 spread unit row comes from the RTL that forms each atom's weights once, laid
 out with two cores on a machine shared with test and proof jobs. The spread
 unit is laid out flat with the small build's 8 banks and holds no macro.
@@ -1711,11 +1712,11 @@ for the layouts of section 7.1 are given in the following table.
    vmd_scatter             proved  31
    vmd_dma                 proved  15
    vmd_atom_store          proved  2
-   vmd_desc_engine         proved  9
+   vmd_desc_engine         proved  11
    vmd_gather_sched        proved  19
    large-vmd_gather_sched  proved  103
    vmd_regs                proved  2
-   vmd_reduce              proved  9
+   vmd_reduce              proved  4
    vmd_halo_import         proved  4
    vmd_list_builder        proved  53
    vmd_spread              proved  20

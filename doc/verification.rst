@@ -1915,8 +1915,8 @@ in the run of section 8.3. ``top_build`` and ``top_halo`` were split after
 that run, so their parts are given with the summed times of their cases.
 ``desc_engine`` is given with its longest mutant run in that run, made before
 a mutant run stopped at its first failed case. The proof of M24 ran into the
-limit of 900 s that it had in that run, so its time is that of a run alone
-with two slots.
+limit of 900 s that it had in that run, so its time is that of its proof with
+pdr alone in section 5.
 
 .. table:: Scaled jobs
 
@@ -1936,7 +1936,7 @@ with two slots.
    ``desc_engine``                2      341      54                1,200
    ``vmd_gather_sched-bound_p4``  2      369                        1,800
    ``vmd_gather_sched-grant_p4``  2      272                        1,800
-   mutant proof of M24            4      997                        3,600
+   mutant proof of M24            4      1,096                      3,600
    =============================  =====  =======  ================  =========
 
 8.3 Measured run
@@ -1983,10 +1983,11 @@ times. The halo modules share the small build's model, which took 450 s
 instead of 377 s and drops the 935 s of a model with every signal public. The
 macro model took 446 s instead of 1,009 s. The halo coverage run took 190 s
 instead of 273 s. The 41 mutant test runs killed their rows again in 259 s
-instead of 925 s. The proof of M24 took 1,930 s when run to its end alone.
-With these the run's jobs take about 11,900 s of processor time. The jobs
-keep to the job limit, so that time spread over eight idle cores gives about
-25 minutes, and over two cores about 99 minutes. The longest job, the proof
-of M24, is shorter than either. With the packages and the Python environment
+instead of 925 s. The mutant proofs, which now run pdr alone and include the
+rows drawn for release 1.5, take the 1,639 s of section 5 instead of 195 s
+and the cut proof of M24. With these the run's jobs take about 11,400 s of
+processor time. The jobs keep to the job limit, so that time spread over
+eight idle cores gives about 24 minutes, and over two cores about 95 minutes.
+The longest job, the proof of M24, is shorter than either. With the packages and the Python environment
 that is about half an hour on eight cores and 1 hour 40 minutes on two (Known
 Issues, K16).

@@ -1988,6 +1988,6 @@ rows drawn for release 1.5, take the 1,639 s of section 5 instead of 195 s
 and the cut proof of M24. With these the run's jobs take about 11,400 s of
 processor time. The jobs keep to the job limit, so that time spread over
 eight idle cores gives about 24 minutes, and over two cores about 95 minutes.
-The longest job, the proof of M24, is shorter than either. With the packages and the Python environment
-that is about half an hour on eight cores and 1 hour 40 minutes on two (Known
-Issues, K16).
+The longest job, the proof of M24, is shorter than either. With the packages
+and the Python environment that is about half an hour on eight cores and 1
+hour 40 minutes on two (Known Issues, K16).

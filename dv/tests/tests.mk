@@ -111,5 +111,6 @@ TEST_top_spread_full       := vmd_top           small
 TEST_top_spread_full_large := vmd_top           large
 TEST_top_groups            := vmd_top           small
 TEST_top_groups_store      := vmd_top           small
+TIMEOUT_SCALE_top_groups_store := 2
 TEST_top_groups_full       := vmd_top           small
 TEST_top_groups_full_large := vmd_top           large

@@ -1939,6 +1939,9 @@ pdr alone in section 5.
    mutant proof of M24            4      1,096                      3,600
    =============================  =====  =======  ================  =========
 
+``top_groups_store``, added for release 1.5 after that run, has a scale of 2
+because it took 189 s in a run of its own on a loaded machine.
+
 8.3 Measured run
 ----------------
 

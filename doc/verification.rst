@@ -639,8 +639,10 @@ table.
                                  zero sums and a clean step, each reset with an access in the first cycle
                                  after it, STORE_GROUPS behind a run and a spread in both orders, writing
                                  while the spread still sends, the first passes of two regions on 24,000
-                                 pairs of the solute box, whose group sums add up to the whole box's, and
-                                 the read-out time against 20 x ``NUM_PIPES`` + 64 cycles
+                                 pairs of the solute box, whose group sums add up to the whole box's, the
+                                 read-out time against 20 x ``NUM_PIPES`` + 64 cycles, and STORE_GROUPS
+                                 with and without clear while the memory holds its write data channel, so
+                                 that the group beats wait on the store path
    ``top_groups_full``           16,000 pairs of the reduced box without ``groups``, then with solute and
                                  with random groups at the same memory timing (results, counters and cycles
                                  equal, float64 group accuracy), and the 4,096-atom box the same way with

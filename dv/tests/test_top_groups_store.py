@@ -455,3 +455,31 @@ async def store_groups_read_out_time(dut):
     await store_groups_cycles(env, "STORE_GROUPS with clear", clear=True)
     await store_groups_cycles(env, "STORE_GROUPS of cleared sums", clear=True)
     await env.finish()
+
+
+@cocotb.test()
+async def store_groups_write_channel_held(dut):
+    """STORE_GROUPS while the memory holds its write data channel: the group beats wait on the store path and
+    are written whole, with clear and without, once the channel is released."""
+    env = await vmd_env.make_env(dut)
+    box, nlist, table_set, _ = await loaded(env)
+    await run_batch(env, [run_desc(env, vmd_env.leading_lists(nlist, SHORT_PAIRS))], "run")
+    for clear in (False, True):
+        await env.wait_idle(20000)
+        channel = env.ram.write_if.w_channel
+        channel.clear_pause_generator()
+        channel.pause = True
+        address = env.group_buffer()
+        await env.submit([image.store_groups(address, clear), image.fence(True)])
+        waited = 0
+        while waited < 400 and not (int(dut.m_axi_wvalid.value) and not int(dut.m_axi_wready.value)):
+            await RisingEdge(dut.clk)
+            waited += 1
+        assert waited < 400, "no group beat waited on the held write channel"
+        await ClockCycles(dut.clk, 40 * env.cfg["pipes"])
+        assert not (await env.reg("IRQ_STATUS")) & model.IRQ_FENCE, "FENCE done with the write channel held"
+        env.set_backpressure(BACKPRESSURE)
+        await env.wait_fence(20000)
+        env.check_stores()
+        env.log.info("STORE_GROUPS %s clear: written after the write channel was held", "with" if clear else "without")
+    await env.finish()

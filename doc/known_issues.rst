@@ -37,16 +37,15 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
                                                          it
-   K16   continuous integration has been timed on a      one clean-clone run of ``.ci/run`` with an empty HOME and
-         loaded eight-core machine only, and needs       ``CI=true``, every job under one limit of eight, took 55 minutes
-         about 1 hour 40 minutes on two cores            (3,220 s of jobs) on an eight-core machine that other work loaded
-                                                         to a load average of 7 to 15. All passed but the proof of one
-                                                         mutant row, whose limit was then raised (Verification, section
-                                                         8.3). From the processor time of its jobs, with the changes made
-                                                         since, the run needs about half an hour on eight idle cores and
-                                                         1 hour 40 minutes on two. Release 1.5's group sums add to both.
-                                                         The two runs on an idle eight-core machine that release needs:
-                                                         not yet made
+   K16   continuous integration would take about         the job limit of one job per core holds the load of a clean-clone
+         two hours on a two-core machine                 run to the core count, and two runs of release 1.5 on an idle
+                                                         eight-core machine passed in 31 and 27 minutes (Verification,
+                                                         section 8.3). Their jobs took 14,268 s and 12,306 s of processor
+                                                         time, 103 to 119 minutes on two cores, close to the two-hour
+                                                         limit rather than well inside it. The release 1.5 group tests,
+                                                         their coverage runs, proofs and mutant rows add about 1,600 s.
+                                                         Further cuts without dropping checks are still to be found, for
+                                                         example running only the killing case of each mutant row first
    K17   the reference model keeps the fraction sign     the Interface Specification clears the sign of a zero component
          of a component whose distance is zero           and the RTL follows it. No force, energy or virial depends on it,
                                                          so no test can see the difference

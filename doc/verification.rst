@@ -1996,3 +1996,33 @@ eight idle cores gives about 24 minutes, and over two cores about 95 minutes.
 The longest job, the proof of M24, is shorter than either. With the packages
 and the Python environment that is about half an hour on eight cores and 1
 hour 40 minutes on two (Known Issues, K16).
+
+The runs of release 1.5 were made the same way on an idle eight-core machine,
+with nothing else running, on the final RTL. The following table gives them.
+The load average stayed at or below 9.2 in each. The first run failed on one
+cover point of the new top-level checker, a group beat waiting on the store
+path, which no test then reached. ``top_groups_store`` gained a case that
+holds the memory's write data channel during STORE_GROUPS, and the next two
+runs passed on that commit.
+
+.. table:: Runs of release 1.5 on an idle eight-core machine
+
+   ======  ========  ========  =============  ==================================================
+   Run     Time (s)  Jobs (s)  Processor (s)  Result
+   ======  ========  ========  =============  ==================================================
+   first   1,817     1,790     13,479         one cover point not reached, everything else passed
+   second  1,888     1,867     14,268         passed
+   third   1,630     1,603     12,306         passed
+   ======  ========  ========  =============  ==================================================
+
+Each passing run ran 391 test cases (20 full-box cases skipped), reached
+99.5% of lines, 99.0% of branches and 195 of 195 cover points, passed 38
+proof tasks and accounted for all 54 mutant rows (44 killed, 10 proved
+equivalent). Of the second run's processor time, 4,603 s went to test
+modules, 2,965 s to coverage runs, 2,603 s to coverage models, 2,990 s to
+mutant jobs and 1,538 s to proof tasks, by the jobs' own records. The same
+jobs took 12,306 s in the third run, so the processor time varies by about
+15% between runs of one commit. Spread over two cores, it takes 103 to 119
+minutes, so a run on a two-core machine would take up to about two hours
+with the packages and the Python environment, close to the limit rather than
+well inside it (Known Issues, K16).

@@ -34,6 +34,7 @@ module vmd_list_builder_out (
   // ==========================================================================
 
   localparam COUNT_W = $clog2(NUM_BANKS + 1);
+  localparam IN_W = NUM_BANKS * LIST_WORD_W;
   localparam SOURCE_W = $clog2(NUM_BANKS);
   localparam WORD_IDX_W = $clog2(WORDS_PER_BEAT);
   localparam FILL_W = WORD_IDX_W + 1;
@@ -82,9 +83,10 @@ module vmd_list_builder_out (
   reg                       running_reg;
   reg     [ WORD_IDX_W-1:0] fill_reg;
   reg     [     BEAT_W-1:0] gather_reg;
+  reg     [       IN_W-1:0] live_words;
   reg     [     BEAT_W-1:0] rotated;
   reg     [     BEAT_W-1:0] merged;
-  reg     [ WORD_IDX_W-1:0] source;
+  reg     [   SOURCE_W-1:0] source;
   reg                       flush_done_reg;
   reg                       partial_valid_reg;
   reg     [      PTR_W-1:0] partial_ptr_reg;
@@ -135,16 +137,23 @@ module vmd_list_builder_out (
   // Beat assembly
   // ==========================================================================
 
+  // Words at or past the count hold what the list buffers last held there,
+  // unknown after power-up. They enter as zero, so that every word of a beat
+  // is defined, also where the flush sends it with its strobes low.
+  always @(*) begin
+    for (p = 0; p < NUM_BANKS; p = p + 1) begin
+      live_words[p*LIST_WORD_W+:LIST_WORD_W] = (p < in_count) ?
+          in_words[p*LIST_WORD_W+:LIST_WORD_W] : {LIST_WORD_W{1'b0}};
+    end
+  end
+
   // Word k of the input lands at position fill + k of the beat, and the words
-  // past the end of the beat start the next one.
+  // past the end of the beat start the next one. The other positions take
+  // copies of input words, which later words or the flush strobes leave out.
   always @(*) begin
     for (p = 0; p < WORDS_PER_BEAT; p = p + 1) begin
-      source = p[WORD_IDX_W-1:0] - fill_reg;
-      if ({1'b0, source} < NUM_BANKS[WORD_IDX_W:0]) begin
-        rotated[p*LIST_WORD_W+:LIST_WORD_W] = in_words[source[SOURCE_W-1:0]*LIST_WORD_W+:LIST_WORD_W];
-      end else begin
-        rotated[p*LIST_WORD_W+:LIST_WORD_W] = {LIST_WORD_W{1'b0}};
-      end
+      source = p[SOURCE_W-1:0] - fill_reg[SOURCE_W-1:0];
+      rotated[p*LIST_WORD_W+:LIST_WORD_W] = live_words[source*LIST_WORD_W+:LIST_WORD_W];
       merged[p*LIST_WORD_W+:LIST_WORD_W] = (p < fill_reg) ?
           gather_reg[p*LIST_WORD_W+:LIST_WORD_W] : rotated[p*LIST_WORD_W+:LIST_WORD_W];
     end

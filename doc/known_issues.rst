@@ -141,9 +141,4 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          every datapath register being written only with ``advance``, on
                                                          the flow task, which leaves ``advance`` free, and on the
                                                          simulation tests
-   K47   ``top_build_lists`` grid_range_checks, run      it trips the RAM checker's a_read_defined on the packer's beat
-         first in a fresh simulation, fails              RAM (a written row read back with unknown bits), and it passes
-                                                         behind the cases that run before it in the module. The cause,
-                                                         the checker's rule or unknown words that the packer writes, was
-                                                         not found. The case keeps its place in the module
    ====  ==============================================  ================================================================

@@ -14,7 +14,9 @@ follow moves the line number of a row whose text now stands on another line
        of its file. Where the text stands several times, the row keeps its
        rank among them at --base. A row whose text is gone stays as it is and
        fails.
-test   applies one row to a copy of the tree and runs the row's test on it.
+test   applies one row to a copy of the tree and runs the row's test on it,
+       the case named in the row alone first and the whole module only if
+       that case passes.
 prove  runs the equivalence job that verdicts.tsv names for one row marked
        equivalent, with the original tree as gold and the mutant as gate.
 report sums up the results of test and prove for every row. A row that
@@ -39,7 +41,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 VERDICTS = ROOT / "dv" / "mutants" / "verdicts.tsv"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
-FIELDS = ["id", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "kind", "file", "line", "old", "new", "test", "case"]
 ACCOUNTED = ("equivalent", "waived")
 MAX_WAIVED = 2
 TIMEOUT_STATUSES = ("124", "137")
@@ -220,6 +222,7 @@ def draw(args):
                     "old": text.strip(),
                     "new": new.strip(),
                     "test": test,
+                    "case": "",
                 }
             )
             next_id += 1
@@ -287,10 +290,7 @@ def stopped_in_test(log):
 # not, while the testbench's own cycle watchdog fails its test case. The test
 # runs under the module's own time limit and stops at its first failed case,
 # which already decides the row.
-def test_one(row, work, venv):
-    shutil.rmtree(work / "test", ignore_errors=True)
-    if not copy_tree(work / "tree", row):
-        return "line gone"
+def run_test(row, work, venv, folder, case_filter):
     result = subprocess.run(
         [
             "make",
@@ -298,15 +298,16 @@ def test_one(row, work, venv):
             "test-one",
             f"T={row['test']}",
             f"VENV={venv}",
-            f"TEST_DIR={work}/test",
-        ],
+            f"TEST_DIR={work}/{folder}",
+        ]
+        + case_filter,
         cwd=work / "tree",
         env=dict(os.environ, COCOTB_MAX_FAILURES="1"),
         capture_output=True,
         text=True,
     )
-    (work / "run.log").write_text(result.stdout + result.stderr)
-    folder = work / "test" / row["test"]
+    (work / f"{folder}.log").write_text(result.stdout + result.stderr)
+    folder = work / folder / row["test"]
     status = (folder / "status").read_text().strip() if (folder / "status").exists() else None
     if status in TIMEOUT_STATUSES:
         return "timed out"
@@ -314,8 +315,23 @@ def test_one(row, work, venv):
         cases = list(ElementTree.parse(folder / "results.xml").getroot().iter("testcase"))
     except (OSError, ElementTree.ParseError):
         return "killed" if stopped_in_test(folder / "sim.log") else "no build"
+    if not cases:
+        return "no case run"
     failed = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
     return "killed" if status is not None and failed else "survived"
+
+
+# The case named in the row, the one that killed it before, runs alone
+# first. Only if it passes does the whole module run as before, so that the
+# verdict is never decided by fewer cases than the module holds.
+def test_one(row, work, venv):
+    if not copy_tree(work / "tree", row):
+        return "line gone"
+    if row.get("case"):
+        result = run_test(row, work, venv, "case", [f"TESTCASE={row['case']}"])
+        if result != "survived":
+            return result
+    return run_test(row, work, venv, "test", [])
 
 
 # eqy puts each of its runs in a process group of its own and ends them on

@@ -1034,6 +1034,16 @@ sums, each task run by its own ``make formal-<job>-<task>`` target, two at a
 time on a machine loaded with test jobs, and every task passed. The times are
 the process times that SymbiYosys reports.
 
+The two bound tasks of the gather scheduler were moved from Yices to
+Bitwuzla, which proves them by the same k-induction at depth 10. On the RTL
+of release 1.5 and a loaded machine, SymbiYosys took 166 s with Yices and 68
+s with Bitwuzla for bound_p4, and 30 s and 21 s for bound_p2, one after the
+other on the same files. Boolector took 273 s for bound_p4, and PDR had not
+proved it after 116 s. Their rows give the times of the
+``make formal-vmd_gather_sched-bound_p4`` and ``-bound_p2`` targets with
+Bitwuzla, which passed. Bitwuzla took 34 s for credit_p4 against 40 s with
+Yices, too small a gain to change that task.
+
 .. table:: Proof tasks
 
    =================================  ==========  ==================  =====================================  ========
@@ -1043,8 +1053,8 @@ the process times that SymbiYosys reports.
    vmd_gather_sched grant_p4          1           abc pdr             proved                                 90
    vmd_gather_sched credit_p2         2           smtbmc, Yices       proved, k-induction at depth 10        21
    vmd_gather_sched credit_p4         2           smtbmc, Yices       proved, k-induction at depth 10        68
-   vmd_gather_sched bound_p2          4           smtbmc, Yices       proved, k-induction at depth 10        46
-   vmd_gather_sched bound_p4          4           smtbmc, Yices       proved, k-induction at depth 10        201
+   vmd_gather_sched bound_p2          4           smtbmc, Bitwuzla    proved, k-induction at depth 10        18
+   vmd_gather_sched bound_p4          4           smtbmc, Bitwuzla    proved, k-induction at depth 10        53
    vmd_gather_sched cover_p2          all         smtbmc, Yices       all 11 covers reached, last in step 8  11
    vmd_gather_sched cover_p4          all         smtbmc, Yices       all 13 covers reached, last in step 8  36
    vmd_accum_bank prove               3           smtbmc, Yices       proved, k-induction at depth 6         57

@@ -1,6 +1,7 @@
 # Gather scheduler proofs at 2 and 4 pipelines and 4 banks. The grant is
 # proved by PDR, the credit and bound properties by k-induction at depth 10
-# with the window and list invariants as induction hints.
+# with the window and list invariants as induction hints. The bound tasks
+# use Bitwuzla, which decides them faster than Yices.
 
 [tasks]
 grant_p2 grant p2
@@ -22,7 +23,9 @@ cover: depth 16
 
 [engines]
 grant: abc pdr
-~grant: smtbmc yices
+credit: smtbmc yices
+bound: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --single-unit -I . fv_config.svh vmd_gather_sched_fv.sv vmd_gather_sched.v vmd_gather_sched_window.v vmd_gather_sched_bank.v vmd_rr_arb.v --top vmd_gather_sched_fv

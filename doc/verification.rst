@@ -1286,6 +1286,14 @@ A run that a checker assertion stops leaves no results file. Such a run counts
 as a kill when its log shows a test case running and failing, and as no build
 otherwise.
 
+Each killed row names the test case that killed it in its ``case`` column.
+The cases were taken from a run of every killed row against its whole module,
+which stops at the first failed case, and each one killed its row again when
+run alone. ``mutants.py test`` runs the named case alone first, with the test
+filter that ``make test-one TESTCASE=`` sets, and runs the whole module as
+before only if that case passes. A row without a case, such as a newly drawn
+one, runs its whole module. The verdict rule is unchanged.
+
 The table holds 54 rows, 27 in control and 27 in datapath units. The
 following table lists them.
 
@@ -1380,6 +1388,17 @@ bank registers: the bank selects and rows of each read (``rd_*_reg``,
 old read-out it fails on the output FIFO, because the upper bank select of a
 held read (``hold_up_sel``) is then cut loose from the bank that was read.
 
+The mutated line of M24 lies in the accumulator bank, which is not
+equivalent at its own ports, so the scatter unit is the smallest unit that
+the job can compare. Below the unit's top level only the registers and the
+RAM connections are match points, and every other net there is proved in the
+piece of the register that it feeds. The four output FIFO slots, each of
+which holds the whole store read path, are proved as one piece. The job has
+478 pieces instead of 1,135. Fewer match points only take assumptions away,
+and every port of the unit is still compared. With a second fault added to
+the mutant, which drops the store read from the load of the bank's base word
+(``b_valid_reg || b_store_reg`` to ``b_valid_reg``), the FIFO piece fails.
+
 In the ``make mutants`` step of the clean-clone integration run of release
 1.4, on a machine loaded with two full-box simulations and proofs, the seven
 proofs passed and 38 of the 41 tested rows were killed. Two register rows (M31
@@ -1416,6 +1435,16 @@ own times in that run.
    M53  groups_job_reset          proved  44
    M57  group_carry_reset         proved  68
    ===  ========================  ======  ========
+
+The named test cases and the present form of ``scatter_store_reset`` were
+measured with ``make mutants-test-<row>`` and ``make mutants-prove-M24``, two
+jobs at a time on a loaded eight-core machine, before and after the change.
+The 44 test runs took 413 s of processor time against their whole modules and
+189 s with the named case first, and every named case killed its row alone.
+The rows killed by a late case gained most: M54 went from 73 s to 6 s, M55 and
+M56 from 40 s and 41 s to 3 s, and M34 from 37 s to 5 s. The M24 proof took
+879 s of processor time and 1,206 s of wall time in its old form, whose wall
+time the table gives, and 429 s and 580 s in the present one.
 
 
 6. Coverage

@@ -27,6 +27,17 @@ gate-nomatch *.u_accum.b_store_reg,*.u_accum.c_base_reg,*.u_accum.c_valid_reg,*.
 gate-nomatch *.u_accum.low_base,*.u_accum.d_low_next,*.u_accum.d_carry_next,*.u_accum.d_base_*_next
 gate-nomatch *.store_row,bank_store_*,rd_*_reg,hold_*,pick_*,u_out_fifo.in_*,u_out_fifo.push
 
+# Below the top level of the unit only registers and the RAM connections are
+# match points, so every other net there is proved in the piece of the
+# register that it feeds. This takes the job from 1,135 pieces to 478.
+gold-nomatch /(?!.*_reg(\[[0-9]+\])?$)(?!.*\.(ram_|u_ram$)).*\..*/
+gate-nomatch /(?!.*_reg(\[[0-9]+\])?$)(?!.*\.(ram_|u_ram$)).*\..*/
+
+# Each slot of the output FIFO holds the whole store read path, so the four
+# slots are proved as one piece rather than four.
+[collect vmd_scatter]
+group u_out_fifo.slot_reg*
+
 [collect *]
 join *
 

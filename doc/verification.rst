@@ -1039,7 +1039,7 @@ Bitwuzla, which proves them by the same k-induction at depth 10. On the RTL
 of release 1.5 and a loaded machine, SymbiYosys took 166 s with Yices and 68
 s with Bitwuzla for bound_p4, and 30 s and 21 s for bound_p2, one after the
 other on the same files. Boolector took 273 s for bound_p4, and PDR had not
-proved it after 116 s. Their rows give the times of the
+proved it after 116 s. The table gives the times of the
 ``make formal-vmd_gather_sched-bound_p4`` and ``-bound_p2`` targets with
 Bitwuzla, which passed. Bitwuzla took 34 s for credit_p4 against 40 s with
 Yices, too small a gain to change that task.
@@ -1443,8 +1443,8 @@ The 44 test runs took 413 s of processor time against their whole modules and
 189 s with the named case first, and every named case killed its row alone.
 The rows killed by a late case gained most: M54 went from 73 s to 6 s, M55 and
 M56 from 40 s and 41 s to 3 s, and M34 from 37 s to 5 s. The M24 proof took
-879 s of processor time and 1,206 s of wall time in its old form, whose wall
-time the table gives, and 429 s and 580 s in the present one.
+879 s of processor time and 1,206 s of wall time in the old form that the
+table gives, and 429 s and 580 s in the present one.
 
 
 6. Coverage

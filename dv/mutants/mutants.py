@@ -307,14 +307,14 @@ def run_test(row, work, venv, folder, case_filter):
         text=True,
     )
     (work / f"{folder}.log").write_text(result.stdout + result.stderr)
-    folder = work / folder / row["test"]
-    status = (folder / "status").read_text().strip() if (folder / "status").exists() else None
+    results = work / folder / row["test"]
+    status = (results / "status").read_text().strip() if (results / "status").exists() else None
     if status in TIMEOUT_STATUSES:
         return "timed out"
     try:
-        cases = list(ElementTree.parse(folder / "results.xml").getroot().iter("testcase"))
+        cases = list(ElementTree.parse(results / "results.xml").getroot().iter("testcase"))
     except (OSError, ElementTree.ParseError):
-        return "killed" if stopped_in_test(folder / "sim.log") else "no build"
+        return "killed" if stopped_in_test(results / "sim.log") else "no build"
     if not cases:
         return "no case run"
     failed = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]

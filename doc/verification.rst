@@ -1444,7 +1444,10 @@ The 44 test runs took 413 s of processor time against their whole modules and
 The rows killed by a late case gained most: M54 went from 73 s to 6 s, M55 and
 M56 from 40 s and 41 s to 3 s, and M34 from 37 s to 5 s. The M24 proof took
 879 s of processor time and 1,206 s of wall time in the old form that the
-table gives, and 429 s and 580 s in the present one.
+table gives, and 429 s and 580 s in the present one. ``make mutants JOBS=2``
+then passed all 54 rows in 652 s of wall time on the same machine, and its
+jobs took 1,169 s of processor time, 503 s of them in the M24 proof and 150 s
+in the 44 test runs.
 
 
 6. Coverage

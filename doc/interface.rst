@@ -806,7 +806,8 @@ nothing.
 
 STORE_GROUPS writes three beats (192 bytes) from ``address``. The ten group
 pairs p are numbered as in section 7.9, and each holds two 64-bit sums in the
-unit of the potential energy. The following table gives the layout.
+unit of the potential energy. STORE_GROUPS never reads, writes or clears the
+energy and virial totals. The following table gives the layout.
 
 .. table:: Group sums in memory
 
@@ -1223,7 +1224,9 @@ resource.
    two overlapped runs, ``groups`` set on one only    only the pairs of the run with ``groups`` set
                                                       are added to the group sums
    STORE_FORCES and the group sums                    STORE_FORCES neither writes nor clears them
-   STORE_GROUPS and the energy and virial totals      STORE_GROUPS neither writes nor clears them
+   STORE_GROUPS and the energy and virial totals      STORE_GROUPS neither writes nor clears them,
+                                                      and the next STORE_FORCES adds the energy and
+                                                      virial of every pair before it
    SPREAD_CHARGES beside STORE_GROUPS                 both proceed, neither changes the other
    two STORE_GROUPS in a row                          in ring order; a clear by the first is seen
    abort during a run with ``groups`` or during       drained, then every group sum is cleared

@@ -25,8 +25,14 @@ COVERAGE_OPTIMIZE  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COVERAGE_CCACHE    := $(if $(shell command -v ccache),OBJCACHE=ccache)
 
 # Verilation runs in one thread, so that a model build is one job until its
-# compile, whose make takes further slots from the job server
+# compile, whose make takes further slots from the job server. The C++ files
+# are joined into about eight of fast and eight of slow code, because every
+# file loads the precompiled header of all the model's classes. The small
+# build has some 640 files and a header of 100 MB, and it compiles in a third
+# of the time when grouped. Grouping leaves the model's code as it was.
+COVERAGE_GROUPS    := 8
 COVERAGE_VERILATOR := verilator --cc --exe --vpi --prefix Vtop -o Vtop --verilate-jobs 1 \
+  --output-groups $(COVERAGE_GROUPS) \
   --assert --coverage-line --coverage-user --x-assign unique --x-initial unique \
   --timescale $(SIM_TIMESCALE) -Wno-fatal -Wno-lint -Wno-style
 

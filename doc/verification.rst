@@ -1462,10 +1462,35 @@ models), the large build once and each unit testbench once. The top-level
 models keep their inner signals private, but for the accumulator rows that
 the halo modules read and set through the hierarchy and the RAM tiles that the
 macro module looks up, which ``dv/coverage_public.vlt`` makes public in the
-small build. Every module runs
-on ``SEED`` from its usual start state, and the counts of all modules are
-merged. A line or branch reached by any instance in any build counts as
-reached, so the figures cover both builds. The large build is run by
+small build. A unit model makes public the signals of its toplevel alone, since
+most unit tests drive and read nothing else. The unit modules whose tests
+reach further down are given in the following table.
+
+.. table:: Unit models with further access
+
+   ===========================================  ===============================================  ============
+   Module                                       Signals reached                                  Public
+   ===========================================  ===============================================  ============
+   ``regs``                                     counters and interrupt status of the registers   two levels
+   ``scatter``                                  bank queue count of the scatter unit             two levels
+   ``list_builder_filter`` and its large build  squared distance of each filter lane             every signal
+   the four RAM primitive modules               generate branches and macro tiles of each RAM    every signal
+   ===========================================  ===============================================  ============
+
+The C++ files of a model are joined into about eight of fast and eight of
+slow code, because each file loads a precompiled header of every class of the
+model (about 100 MB for the small build), and the small build has some 640
+files otherwise. The top-level models compile their fast code at ``-O1``. The
+unit models run for seconds and compile their own code at ``-O0``, except
+``force_pipe`` and ``scatter``, whose runs take two to three times as long
+at ``-O0`` and which keep ``-O1``. The Verilator runtime is compiled at
+``-O1`` for every model, so that ccache compiles it once. Neither the grouping
+nor the optimization level changes the generated model, and each narrower
+access was checked to reach the same points in every module it serves.
+
+Every module runs on ``SEED`` from its usual start state, and the counts of
+all modules are merged. A line or branch reached by any instance in any build
+counts as reached, so the figures cover both builds. The large build is run by
 ``top_step_large``, ``atom_store_large``, ``list_streamer_large`` and the
 large instance of ``gather_sched``.
 

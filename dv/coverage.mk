@@ -20,6 +20,16 @@ COVERAGE_TIMEOUT    ?= 5400
 # every signal public take ten times as long at -O1.
 COVERAGE_OPTIMIZE  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# A unit model runs for seconds, so its own code is compiled without
+# optimization. The runtime keeps the level of the top-level models, so that
+# ccache compiles it once for all models. The force pipe and scatter runs
+# spend their time in the model and take two to three times as long at -O0,
+# so they keep -O1.
+COVERAGE_OPTIMIZE_unit       := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COVERAGE_OPTIMIZE_force_pipe := $(COVERAGE_OPTIMIZE)
+COVERAGE_OPTIMIZE_scatter    := $(COVERAGE_OPTIMIZE)
+coverage_optimize = $(or $(COVERAGE_OPTIMIZE_$(1)),$(COVERAGE_OPTIMIZE_$(call test_build,$(1))),$(COVERAGE_OPTIMIZE))
+
 # Every model compiles the same Verilator runtime, which ccache then compiles
 # only once. It is used where installed and changes only the build time.
 COVERAGE_CCACHE    := $(if $(shell command -v ccache),OBJCACHE=ccache)
@@ -45,11 +55,24 @@ coverage_model = $(if $(COVERAGE_ACCESS_$(1)),$(1),$(firstword $(foreach other,$
 # private and its modules apart, which shrinks the C++ of the large build to
 # a third, so that it compiles in minutes. The few inner signals and scopes
 # that the halo and macro modules of the small build reach are made public by
-# COVERAGE_PUBLIC. A module that needs other access sets COVERAGE_ACCESS_<name>
-# and gets a model of its own.
+# COVERAGE_PUBLIC. A unit test reads the signals of its toplevel, which are
+# all that its model makes public. The unit models stay inlined, because the
+# random start state of a signal is drawn from a hash of its scope and name,
+# which a model with its modules apart would change. A module that needs other
+# access sets COVERAGE_ACCESS_<name> and gets a model of its own.
 COVERAGE_PUBLIC := $(abspath dv/coverage_public.vlt)
-coverage_access = $(or $(COVERAGE_ACCESS_$(1)),$(if $(filter unit,$(call test_build,$(1))),--public-flat-rw,\
+coverage_access = $(or $(COVERAGE_ACCESS_$(1)),$(if $(filter unit,$(call test_build,$(1))),--public-depth 1,\
   --public-depth 1 -fno-inline $(if $(filter small,$(call test_build,$(1))),$(COVERAGE_PUBLIC))))
+
+# Unit modules that reach below their toplevel
+COVERAGE_ACCESS_regs                      := --public-depth 2
+COVERAGE_ACCESS_scatter                   := --public-depth 2
+COVERAGE_ACCESS_list_builder_filter       := --public-flat-rw
+COVERAGE_ACCESS_list_builder_filter_large := --public-flat-rw
+COVERAGE_ACCESS_prim_ram_1rw              := --public-flat-rw
+COVERAGE_ACCESS_prim_ram_1r1w             := --public-flat-rw
+COVERAGE_ACCESS_prim_ram_1rw_macros       := --public-flat-rw
+COVERAGE_ACCESS_prim_ram_1r1w_macros      := --public-flat-rw
 
 # Random start state drawn from SEED
 coverage_start  = $(if $(filter random,$(or $(START),$(START_$(1)))),+verilator+rand+reset+2 +verilator+seed+$(SEED))
@@ -101,7 +124,7 @@ $(addprefix coverage-model-,$(COVERAGE_MODELS)): coverage-model-%: $(VENV_STAMP)
 	{ timeout $(COVERAGE_TIMEOUT) $(COVERAGE_VERILATOR) -Mdir obj --top-module $(call test_top,$*) $(call coverage_access,$*) \
 	    -LDFLAGS "-Wl,-rpath,$$library -L$$library -lcocotbvpi_verilator" \
 	    $(call test_sources,$*) "$$(cocotb-config --share)/lib/verilator/verilator.cpp" && \
-	  timeout $(COVERAGE_TIMEOUT) $(MAKE) --no-print-directory -C obj -f Vtop.mk $(COVERAGE_OPTIMIZE) $(COVERAGE_CCACHE); } \
+	  timeout $(COVERAGE_TIMEOUT) $(MAKE) --no-print-directory -C obj -f Vtop.mk $(call coverage_optimize,$*) $(COVERAGE_CCACHE); } \
 	  > build.log 2>&1 || status=$$?; \
 	rm -f obj/*.o obj/*.gch; \
 	echo $$status > status; \

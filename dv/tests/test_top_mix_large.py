@@ -1,0 +1,13 @@
+# =============================================================================
+# test_top_mix_large.py : mixed random rings on the large build
+# =============================================================================
+
+import cocotb
+
+from test_top_mix import mixed_ring
+
+
+@cocotb.test()
+async def mix_large_seed_1(dut):
+    """Random rings of every descriptor on the large build."""
+    await mixed_ring(dut, 501, [12, 12])

@@ -315,9 +315,12 @@ class MixRing:
         address, ntypes = self.type_sets[0]
         items.append(self.item(image.load_types(address, ntypes), "load_types"))
         if "K47" in self.avoid:
-            # a first build of at least 16 beats, so that no later build reads a beat row never written
-            items += self.draw_build(Grid(atoms.grid.size, atoms.grid.reach, atoms.grid.periodic, (0, 0, 0),
-                                          (atoms.grid.size[0] - 1, atoms.grid.size[1] - 1, 0)), 0.45)
+            # A first build of the slab z = 0 (the whole grid on the large build), which writes every row of the
+            # builder's beat buffer, so that no later build reads a row never written. Both were seen to pass.
+            size = atoms.grid.size
+            top = size[2] - 1 if self.env.build == "large" else 0
+            items += self.draw_build(Grid(size, atoms.grid.reach, atoms.grid.periodic, (0, 0, 0),
+                                          (size[0] - 1, size[1] - 1, top)), 0.45, PRIME_WORDS)
         items.append(self.item(image.fence(True), "fence"))
         await self.run_phase(Phase("loads", setup, items, self.channel_draw()))
 
@@ -507,7 +510,7 @@ class MixRing:
             first = rng.randrange(count - length + 1)
         return self.item(image.spread_charges(first, length), "spread")
 
-    def draw_build(self, window=None, list_cutoff=None):
+    def draw_build(self, window=None, list_cutoff=None, least=0):
         env, rng = self.env, self.rng
         atoms = self.state.atoms
         regs = self.state.regs
@@ -521,7 +524,7 @@ class MixRing:
         excl = rng.random() < 0.6
         held = self.state.held is not None
         need = self.build_words(atoms, planned, excl)
-        assert window is None or need >= PRIME_WORDS, "a first build of %d words" % need
+        assert need >= least, "a build of %d words, %d wanted" % (need, least)
         capacity = need + rng.choice((0, 0, 1, rng.randrange(2, 200), rng.randrange(200, 4000)))
         buffers = vmd_env.BuildBuffers(capacity=capacity, cells=atoms.cells, excl=atoms.rows if excl else None)
         buffers.list = env.alloc.alloc(buffers.region, align=4096)

@@ -2,27 +2,106 @@
 # test_top_mix.py : random rings mixing every descriptor
 # =============================================================================
 
+import os
 import random
 
 import cocotb
 
 import vmd_env
-from ring_mix import MixRing
+from ring_mix import MixRing, Phase, ring_seed
+from vmd_model import image, scenario
+
+# More seeds and longer rings run only on request:
+#   make test-one T=top_mix VMD_FULL_BOX=1 COCOTB_TEST_FILTER=full_box
+FULL_BOX     = os.environ.get("VMD_FULL_BOX") == "1"
+LENGTHS      = (14, 14, 14)
+FULL_SEEDS   = tuple(range(101, 109))
+FULL_LENGTHS = (24,) * 6
+DIRECTED     = 7
 
 
-async def mixed_ring(dut, seed, lengths):
-    # SEED, 1 by default, moves every case to fresh draws
-    seed += 1000 * (cocotb.RANDOM_SEED - 1)
+# -----------------------------------------------------------------------------
+# Random rings
+# -----------------------------------------------------------------------------
+async def mixed_ring(dut, seed, lengths, **kwargs):
+    seed = ring_seed(seed)
     env = await vmd_env.make_env(dut, seed=seed, backpressure=random.Random(seed).uniform(0.1, 0.3))
-    mix = MixRing(env, seed)
+    mix = MixRing(env, seed, **kwargs)
     await mix.start()
     for length in lengths:
         await mix.run_phase(mix.draw_phase(length))
+    mix.cover.report(env.log, "seed %d" % seed)
     await mix.finish()
     return mix
 
 
 @cocotb.test()
 async def mix_seed_1(dut):
-    """Random rings of every descriptor, seed 1."""
-    await mixed_ring(dut, 1, [10, 12])
+    """Three phases of every descriptor, seed 1."""
+    await mixed_ring(dut, 1, LENGTHS)
+
+
+@cocotb.test()
+async def mix_seed_2(dut):
+    """Three phases of every descriptor, seed 2."""
+    await mixed_ring(dut, 2, LENGTHS)
+
+
+@cocotb.test()
+async def mix_seed_3(dut):
+    """Three phases of every descriptor, seed 3."""
+    await mixed_ring(dut, 3, LENGTHS)
+
+
+@cocotb.test()
+async def mix_seed_4(dut):
+    """Three phases of every descriptor, seed 4."""
+    await mixed_ring(dut, 4, LENGTHS)
+
+
+@cocotb.test(skip=not FULL_BOX)
+@cocotb.parametrize(seed=FULL_SEEDS)
+async def mix_full_box(dut, seed):
+    """Six longer phases of every descriptor for each of eight further seeds."""
+    await mixed_ring(dut, seed, FULL_LENGTHS)
+
+
+# -----------------------------------------------------------------------------
+# Reduced cases
+# -----------------------------------------------------------------------------
+async def loaded_mix(dut, avoid=()):
+    env = await vmd_env.make_env(dut, seed=DIRECTED, backpressure=0.1)
+    mix = MixRing(env, DIRECTED, avoid=avoid)
+    await mix.start(64)
+    return mix
+
+
+def fixed_phase(name, items):
+    return Phase(name, [], items, dict(backpressure=0.1, write_latency=(2, 40), ready="high"))
+
+
+def host_run(mix, pairs, **flags):
+    nlist = mix.host_slice(pairs)
+    address, count, npairs = scenario.write_list(mix.env.memory, mix.env.alloc, nlist)
+    return mix.item(image.run_pairs(address, count, npairs, **flags), "run")
+
+
+def store_item(mix, clear):
+    env = mix.env
+    address = env.alloc.alloc(scenario.store_size(mix.state.count))
+    env.prepare_store(address, mix.state.count)
+    return mix.item(image.store_forces(address, clear), "store")
+
+
+@cocotb.test()
+async def energy_through_store_groups_after_a_clear(dut):
+    """STORE_FORCES with clear, RUN_PAIRS with energy, FENCE, STORE_GROUPS, FENCE, STORE_FORCES: the second
+    trailer holds the energy of the run, because STORE_GROUPS neither writes nor clears the totals."""
+    mix = await loaded_mix(dut)
+    env = mix.env
+    items = [store_item(mix, True), host_run(mix, 400, energy=True, virial=False),
+             mix.item(image.fence(False), "fence"),
+             mix.item(image.store_groups(env.group_buffer(), False), "store_groups"),
+             mix.item(image.fence(False), "fence"), store_item(mix, True), mix.item(image.fence(True), "fence")]
+    await mix.run_phase(fixed_phase("cleared store, run, STORE_GROUPS, store", items))
+    await mix.finish()

@@ -10,4 +10,4 @@ from test_top_mix import mixed_ring
 @cocotb.test()
 async def mix_large_seed_1(dut):
     """Random rings of every descriptor on the large build."""
-    await mixed_ring(dut, 501, [12, 12])
+    await mixed_ring(dut, 501, (14, 14, 14))

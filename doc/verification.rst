@@ -563,6 +563,11 @@ table.
    ``top_random``                random rings on fixed seeds with reloads, stores, fences, varied lists and
                                  doorbells while busy, failing descriptors and aborts with recovery, every
                                  store, register and counter
+   ``top_mix``                   random rings of every descriptor and flag on four fixed seeds, three phases
+                                 each, with box, cutoff, class map, build and charge grid registers changed
+                                 between phases and between descriptors, and the reduced case of K48
+   ``top_mix_large``             one seed of the mixed random rings on the large build
+   ``top_mix_fresh``             the reduced case of K47, which must run first after the simulation starts
    ``top_macros``                RAMs tiled onto the macro models: loads, an abort in the middle of a list,
                                  then a step in two back-to-back runs, with backpressure on every channel
    ``top_halo``                  exports of one atom, of an odd count from an odd first, of the last atom and
@@ -720,6 +725,36 @@ The group sums of a run must lie within 1e-5, relative to the sum of the
 magnitudes of the pair energies, of each group pair's float64 Lennard-Jones
 and Coulomb energy.
 
+The mixed random rings of ``top_mix`` draw every descriptor with every flag
+in phases of 14 draws, each followed by a STORE_FORCES, a STORE_GROUPS and a
+FENCE with irq. A draw is a single descriptor or, about a third of the time, a
+short run of descriptors that meet, such as RUN_PAIRS, SPREAD_CHARGES,
+RUN_PAIRS or EXPORT_FORCES with clear and then IMPORT_FORCES. The lists are
+host lists of the shapes that ``top_random`` draws and the list last built,
+the atoms are three water boxes of 384 atoms (orthorhombic and both skewed
+shapes) in the store order of three grids, with three sets of group bits and
+partial counts, and every BUILD_LIST has random home windows, an empty one
+among them, at list cutoffs of 0.3 to 0.62 nm. Register changes between
+descriptors wait until ``RING_HEAD`` has reached the tail and ``RUNS_STARTED``
+counts every run handed over, as the Interface Specification requires of
+firmware (sections 8.3, 8.6 and 8.8). Reads take 50 to 200 cycles, write
+responses 2 to 40, 20 to 300 or 1 to 3 cycles, and ``tready`` of
+``m_axis_grid`` is high, random, or low in stretches of up to 1,500 cycles.
+After each phase every store and trailer, export, built list, group store and
+grid beat is compared with the model, with the checks of the paragraphs above,
+and so are the registers, the interrupt pin and ``CNT_ISSUE``. Each seed logs
+the rows of the table of meeting points (Interface Specification, section 8.2)
+that its phases reached, from the order of the descriptors handed over and
+from the cycles of their transfers on ``m_axi`` and ``m_axis_grid``. The four
+seeds reach 33 of the 52 rows together, as do the eight longer seeds of
+``make test-full``, and the large build's seed reaches 25. The rows they leave out need an abort, an error,
+a reset, a race of two register accesses, a register write that firmware must
+not make, or a list region over the cell table, and the directed cases of the
+modules above reach them. The draws leave out the stimulus of K47 and K48, each
+of which keeps a reduced case listed as a known failure. ``ring_mix.py`` holds
+the generator, whose phases have a hook before every doorbell for cases that
+add faults.
+
 The full 4,096-atom steps run as the cases named ``full_box`` of ``top_step``,
 ``top_step_large``, ``top_triclinic_step``, ``top_triclinic_large``,
 ``top_halo_decomp``, ``top_halo_decomp_large``, ``top_build_full``,
@@ -738,7 +773,8 @@ first run the whole box on the block against the model. The group cases run
 the 4,096-atom water box without ``groups``, then with the solute groups and
 with random groups on each build at the same memory timing, and require
 equal results, counters and cycles, 85% utilization and the float64 group
-accuracy. ``make test`` skips
+accuracy. The eight longer seeds of ``top_mix`` run there too, as its case
+``mix_full_box``. ``make test`` skips
 these cases and runs reduced boxes of 768 atoms (orthorhombic) and 820 atoms
 (skewed), so that the per-landing run stays short.
 

@@ -14,9 +14,12 @@
 # has been taken and every earlier run has started). Every callable in
 # mix.hooks is awaited as hook(mix, phase, position) before each doorbell,
 # position being the index in phase.items of the first item handed over
-# next; a hook may inject errors, abort or reset there. Hand-over stops
-# once the model has stopped. Phase.check(mix) compares the phase with the
-# model; Phase.expected() gives the model's records of the phase.
+# next; a hook may inject errors, abort or reset there, and Phase.fault is
+# free for its own notes. Hand-over stops once the model has stopped.
+# Phase.check(mix) compares the phase with the model, and Phase.marks holds
+# the lengths of the model's record lists when the phase began. mix.avoid
+# names the Known Issues items whose stimulus the draws leave out, and
+# mix.cover counts the meeting points reached.
 
 import logging
 import os
@@ -83,6 +86,11 @@ MOTIFS = (
     ("run", "registers", "run"),
     ("spread", "spread_grid", "spread"),
     ("import", "run", "run"),
+    ("store", "run"),
+    ("run", "run_registers", "run"),
+    ("spread_wide", "run", "run"),
+    ("spread_wide", "store_groups"),
+    ("spread_wide", "export", "store"),
 )
 MOTIF_SHARE = 0.35
 
@@ -206,7 +214,7 @@ class PlanState:
     held: Held = None
     regs: dict = field(default_factory=dict)
     exports: list = field(default_factory=list)     # (first, count) of recent exports
-    energy_pending: bool = False         # a run with energy since the last STORE_FORCES
+    energy_pending: bool = False         # a run with energy or virial since the last STORE_FORCES
     cleared: bool = False                # a STORE_FORCES with clear since reset
 
 
@@ -423,7 +431,7 @@ class MixRing:
     def run_flags(self):
         rng = self.rng
         flags = dict(energy=rng.random() < 0.7, virial=rng.random() < 0.6, groups=rng.random() < 0.5)
-        self.state.energy_pending |= flags["energy"]
+        self.state.energy_pending |= flags["energy"] or flags["virial"]
         return flags
 
     def draw_run(self):
@@ -605,6 +613,21 @@ class MixRing:
                                    [("LIST_CUTOFF2", vmd_env.cutoff2_register(0.5))])
         return Item(writes=writes, label="registers")
 
+    def draw_spread_wide(self):
+        count = self.state.count
+        length = self.rng.randrange(16, 65)
+        return self.item(image.spread_charges(self.rng.randrange(count - length + 1), length), "spread")
+
+    def draw_run_registers(self):
+        rng = self.rng
+        if rng.random() < 0.5:
+            writes = self.box_writes(rng.choice(self.sets[rng.choice(SHAPES)]))
+        else:
+            cutoff2, floor_cap, class_map = rng.choice(REGISTER_SETS)
+            writes = self.set_regs([("CUTOFF2", cutoff2), ("FLOOR2", rng.randrange(floor_cap + 1)),
+                                    ("CLASS_MAP", class_map)])
+        return Item(writes=writes, label="registers")
+
     def draw_spread_grid(self):
         return Item(writes=self.set_regs([("SPREAD_GRID", spread.grid_value(*self.rng.choice(SPREAD_SIZES)))]),
                     label="registers")
@@ -622,7 +645,7 @@ class MixRing:
             # the build's own registers must suit its cell table
             return full
         if kind == "store_groups" and "K48" in self.avoid:
-            # STORE_GROUPS loses the pipelines' energy after an earlier STORE_FORCES with clear
+            # STORE_GROUPS loses the pipelines' energy and virial after an earlier STORE_FORCES with clear
             return not (state.cleared and state.energy_pending)
         return True
 

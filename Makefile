@@ -212,7 +212,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 FULL_TESTS   := top_step top_step_large top_triclinic_step top_triclinic_large \
                 top_halo_decomp top_halo_decomp_large top_build_full top_build_full_large \
                 top_build_decomp_large top_spread_full top_spread_full_large top_groups_full \
-                top_groups_full_large
+                top_groups_full_large top_mix_faults
 FULL_JOBS    ?= $(JOBS)
 FULL_TIMEOUT ?= 3600
 

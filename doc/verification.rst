@@ -649,6 +649,14 @@ table.
                                  its utilization in ``make test-full``
    ``top_groups_full_large``     the same on the large build with 32,000 pairs of the reduced box, and the
                                  read-out time with and without clear
+   ``top_mix_faults``            AXI read errors on ring, list, atom, table, type, import, cell-table and
+                                 exclusion beats, write errors on store, export, built-list and group beats,
+                                 the build stops and NOT_LOADED of every input, each at a random place of a
+                                 random ring with its report, counters, accumulators and written memory
+                                 checked before the abort, each followed by a clean ring
+   ``top_mix_faults_decode``     decode faults of every opcode and list faults of runs and imports the same way
+   ``top_mix_faults_aborts``     aborts in the middle of every long descriptor and at random cycles, and
+                                 resets in mid-traffic with an access in the first cycle after them
    ============================  ============================================================================
 
 The skewed-box corner cases of ``top_triclinic`` use a few dozen atoms in

@@ -1,0 +1,118 @@
+# =============================================================================
+# test_top_mix_faults.py : errors, aborts and resets in random rings
+# =============================================================================
+
+import logging
+import os
+import random
+
+import cocotb
+
+import vmd_env
+from ring_faults import ERROR_KINDS, FaultRunner
+from vmd_model import image
+
+# Longer plans on more seeds run only on request:
+#   make test-one T=top_mix_faults VMD_FULL_BOX=1 COCOTB_TEST_FILTER=full_box
+FULL_BOX    = os.environ.get("VMD_FULL_BOX") == "1"
+CLEAN_RANGE = (2, 7)
+
+ABORT_TARGETS = ("run", "run_groups", "build", "spread", "export", "import", "store_groups", "store", "load")
+RESET_TARGETS = ("run", "run_groups", "build", "spread", "export", "import", "store_groups", "store")
+NOT_LOADED    = ("atoms", "types", "slot", "list")
+
+
+async def play(dut, seed, plan):
+    """Each step of plan, then a clean ring compared in full."""
+    seed += 1000 * (cocotb.RANDOM_SEED - 1)
+    rng = random.Random(seed)
+    env = await vmd_env.make_env(dut, seed=seed, backpressure=rng.uniform(0.1, 0.3))
+    for channel in (env.axil.write_if, env.axil.read_if):
+        channel.log.setLevel(logging.WARNING)
+    env.log.info("grid sink: %s", env.grid.random_ready())
+    runner = FaultRunner(env, seed)
+    await runner.start()
+    for step, argument in plan:
+        if step == "error":
+            await runner.error(argument)
+        elif step == "not_loaded":
+            await runner.not_loaded(argument)
+        elif step == "abort":
+            await runner.abort(argument)
+        elif step == "abort_anywhere":
+            await runner.abort_anywhere(argument)
+        elif step == "reset":
+            await runner.reset(argument)
+        else:
+            raise ValueError(step)
+        await runner.clean(rng.randrange(*CLEAN_RANGE))
+    runner.cover.report("seed %d" % seed)
+    await env.finish()
+    return runner
+
+
+def shuffled(items, seed):
+    items = list(items)
+    random.Random(seed).shuffle(items)
+    return items
+
+
+@cocotb.test()
+async def errors_reads_writes_and_builds(dut):
+    """AXI read and write errors on every kind of beat, build stops and NOT_LOADED of every input."""
+    kinds = [k for k in ERROR_KINDS if k.startswith(("read_", "write_", "index_", "format_")) or k == "list_full"]
+    plan = [("error", kind) for kind in kinds] + [("error", "built_index")]
+    plan += [("not_loaded", what) for what in NOT_LOADED]
+    await play(dut, 7002, shuffled(plan, 7002))
+
+
+async def full_plan(dut, seed):
+    plan = [("error", kind) for kind in ERROR_KINDS] + [("error", "built_index")]
+    plan += [("not_loaded", what) for what in NOT_LOADED]
+    plan += [("abort", target) for target in ABORT_TARGETS] + [("abort_anywhere", 24)]
+    plan += [("reset", target) for target in RESET_TARGETS]
+    await play(dut, seed, shuffled(plan, seed))
+
+
+@cocotb.test(skip=not FULL_BOX)
+async def full_box_faults_a(dut):
+    """Every fault kind, abort target and reset target in one random order."""
+    await full_plan(dut, 7101)
+
+
+@cocotb.test(skip=not FULL_BOX)
+async def full_box_faults_b(dut):
+    """The same on a second seed."""
+    await full_plan(dut, 7102)
+
+
+@cocotb.test(skip=not FULL_BOX)
+async def full_box_faults_c(dut):
+    """The same on a third seed."""
+    await full_plan(dut, 7103)
+
+
+@cocotb.test(skip=not FULL_BOX)
+async def full_box_faults_d(dut):
+    """The same on a fourth seed."""
+    await full_plan(dut, 7104)
+
+
+# -----------------------------------------------------------------------------
+# Reduced case of a failure found by the random rings
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def energy_after_store_groups(dut):
+    """The first loads with STORE_FORCES and STORE_GROUPS, a second STORE_GROUPS, then RUN_PAIRS with energy and
+    virial, STORE_GROUPS and STORE_FORCES with clear: the trailer holds the run's energy, which STORE_GROUPS
+    neither writes nor clears."""
+    env = await vmd_env.make_env(dut, seed=7301)
+    runner = FaultRunner(env, 7301)
+    await runner.start()
+    world = runner.world
+    await runner.flush([world.store_groups(False)], [])
+    run, _ = world.run(561, groups=False)
+    run = image.Descriptor(run.word | 1 << image.ENERGY_BIT | 1 << image.VIRIAL_BIT)
+    await runner.flush([run, world.store_groups(False), world.store(True)], [])
+    await env.check_registers()
+    await env.finish()

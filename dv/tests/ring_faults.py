@@ -38,6 +38,7 @@ BAD_OPCODES    = (0x00, 0x0C, 0x0D, 0x3F, 0x80, 0xFF)
 IMPORT_RECORDS = (1, 2, 33, 96, 300)
 RESERVED_FIELD = ((1 << 256) - 1)
 
+OPCODE_NAMES = dict(image.OPCODE_NAMES, **{builder.OP_BUILD_LIST: "BUILD_LIST"})
 IDLE_BITS = model.STATUS_BUSY | model.STATUS_ABORT_BUSY | model.STATUS_SWEEP
 LOAD_OPS  = (image.OP_LOAD_ATOMS, image.OP_LOAD_TABLE, image.OP_LOAD_TYPES)
 
@@ -117,7 +118,7 @@ class Cover:
         self.rows[row] += 1
 
     def cause(self, opcode, cause):
-        self.causes[(image.OPCODE_NAMES.get(opcode, "BAD"), model.CAUSE_NAMES[cause])] += 1
+        self.causes[(OPCODE_NAMES.get(opcode, "BAD_OPCODE"), model.CAUSE_NAMES[cause])] += 1
 
     def ring(self, descs, stop=None):
         """Rows that the ring order of descs brings together, up to the failing descriptor."""

@@ -145,14 +145,31 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          first in a fresh simulation, fails              RAM (a written row read back with unknown bits), and it passes
                                                          behind the cases that run before it in the module. The cause,
                                                          the checker's rule or unknown words that the packer writes, was
-                                                         not found. The case keeps its place in the module
+                                                         not found. The case keeps its place in the module.
+                                                         ``top_mix_faults_large`` faults_large meets the same assertion
+                                                         at its first BUILD_LIST, the first of the simulation, on the
+                                                         large build
    K48   the reduction checker's a_totals fails at a     after loads with a STORE_FORCES and a STORE_GROUPS and one more
          STORE_FORCES behind RUN_PAIRS with energy and   STORE_GROUPS, a RUN_PAIRS with energy, a STORE_GROUPS and a
          a STORE_GROUPS                                  STORE_FORCES with clear, the checker finds energy total 0 at zero
                                                          where it expects the run's energy, and it ends the simulation.
-                                                         ``top_mix_faults`` energy_after_store_groups reproduces it, and
-                                                         the random cases of ``top_mix_faults_decode`` and
-                                                         ``top_mix_faults_aborts`` meet it. The Interface Specification,
+                                                         ``top_mix_faults`` energy_after_store_groups reproduces it. The
+                                                         Interface Specification,
                                                          section 8.2, says that STORE_GROUPS neither writes nor clears the
                                                          energy total. Whether the RTL or the checker is at fault is open
+   K49   the trailer of a STORE_FORCES leaves out the    after the loads, a STORE_FORCES with clear, a RUN_PAIRS of 882
+         energy and virial of the runs before a          pairs with energy and virial, a STORE_GROUPS without clear, a
+         STORE_GROUPS                                    second such RUN_PAIRS of 836 pairs and a STORE_FORCES without
+                                                         clear, the trailer holds 35471932373492 as energy where the model
+                                                         expects 54284509984788, the sum of both runs, and no checker
+                                                         fires. The energy and virial stored are those of the second run
+                                                         alone. The same ring with a STORE_FORCES without clear in front
+                                                         stores both runs, and a FENCE between the first run and the
+                                                         STORE_GROUPS does not help. It was first seen after an abort at a
+                                                         random cycle. The Interface Specification, section 8.2, says that
+                                                         STORE_GROUPS neither writes nor clears the energy and virial
+                                                         totals, so the block is at fault. ``top_mix_faults``
+                                                         energy_of_run_before_store_groups reproduces it, and the random
+                                                         case of ``top_mix_faults_decode`` meets it. K48 is likely the
+                                                         same fault seen by the reduction checker
    ====  ==============================================  ================================================================

@@ -649,15 +649,55 @@ table.
                                  its utilization in ``make test-full``
    ``top_groups_full_large``     the same on the large build with 32,000 pairs of the reduced box, and the
                                  read-out time with and without clear
-   ``top_mix_faults``            AXI read errors on ring, list, atom, table, type, import, cell-table and
-                                 exclusion beats, write errors on store, export, built-list and group beats,
-                                 the build stops and NOT_LOADED of every input, each at a random place of a
-                                 random ring with its report, counters, accumulators and written memory
-                                 checked before the abort, each followed by a clean ring
+   ``top_mix_faults``            AXI read errors on ring, list, import, cell-table and exclusion beats, write
+                                 errors on store, export, built-list and group beats, the build stops, and
+                                 NOT_LOADED of every input after a load cut by a read error, each at a
+                                 random place of a random ring with its report, counters, accumulators and
+                                 written memory checked before the abort, each followed by a clean ring
+                                 (seed 7002), and the reduced cases of K48 and K49
    ``top_mix_faults_decode``     decode faults of every opcode and list faults of runs and imports the same way
+                                 (seed 7001)
    ``top_mix_faults_aborts``     aborts in the middle of every long descriptor and at random cycles, and
-                                 resets in mid-traffic with an access in the first cycle after them
+                                 resets in mid-traffic with an access in the first cycle after them (seed
+                                 7003)
+   ``top_mix_faults_large``      list, store, import and exclusion-row errors, a NOT_LOADED, an abort in
+                                 mid-run, an abort at a random cycle and a reset in mid-spread on the large
+                                 build (seed 7005)
    ============================  ============================================================================
+
+The fault rings of the four ``top_mix_faults`` modules draw every ring from
+the case's own seed alone, which each case logs. Their clean rings draw
+RUN_PAIRS with 34%, STORE_FORCES 10%, EXPORT_FORCES 8%, IMPORT_FORCES 9%,
+SPREAD_CHARGES 9%, STORE_GROUPS 8%, BUILD_LIST 6%, RUN_PAIRS ``built`` 6%
+(once a list is held), LOAD_TABLE 4% and FENCE 6%, behind the reloads that the
+last fault made necessary and ahead of a STORE_FORCES, a STORE_GROUPS and a
+FENCE. A clean ring holds 2 to 6 drawn descriptors in ``top_mix_faults_decode``
+and ``top_mix_faults_aborts`` and 0 to 2 in the other two, and an error ring 0
+to 3 in front of the failing descriptor and 0 to 2 behind it. Each module logs
+the meeting points of the Interface Specification, section 8.2, that its rings
+brought together and checked, and the (descriptor, cause) pairs it reached.
+``top_mix_faults`` reached all six cause codes of its plan (AXI_READ,
+AXI_WRITE, INDEX, LIST_FORMAT, LIST_FULL and NOT_LOADED) on 14 pairs, and 17
+rows: abort while a built list is held, after SPREAD_CHARGES, error stop of a
+later descriptor, error stop while a spread is held, EXPORT_FORCES after an
+add, STORE_GROUPS after RUN_PAIRS, STORE_GROUPS and the totals, IMPORT_FORCES
+and RUN_PAIRS, RUN_PAIRS after STORE_GROUPS with and without clear, RUN_PAIRS
+after IMPORT_FORCES, RUN_PAIRS after STORE_FORCES with clear, two RUN_PAIRS on
+one atom, SPREAD_CHARGES after LOAD_ATOMS, SPREAD_CHARGES beside
+STORE_FORCES, STORE_FORCES after RUN_PAIRS and STORE_FORCES and the group
+sums. ``top_mix_faults_aborts`` reached 24 rows, among them every abort and
+reset row of a build, a spread, an export or import and a run with ``groups``,
+a second abort during an abort and ``RING_TAIL`` written during the reset
+sweep. ``top_mix_faults_decode`` stops at K49 before its plan ends. The
+rows that these rings cannot reach, because the rings write no register while
+descriptors are in flight, are reached by directed cases: register writes and
+reads in one cycle, the fence bit and counters cleared as they are set
+(``top_regs``), run registers written while a run is in flight or waits
+(``top_overlap``), build registers written during a build and the built-list
+state through loads, builds and stops (``top_build_lists``), ``SPREAD_GRID``
+written while a spread is held (``top_spread``), ``RING_TAIL`` written while
+``ABORT_BUSY`` (``top_abort``) and a list region over the cell table or rows,
+whose result is undefined and only its stop is checked (``top_build_errors``).
 
 The skewed-box corner cases of ``top_triclinic`` use a few dozen atoms in
 boxes just over twice the 0.8 nm cutoff, so that pairs inside the cutoff reach

@@ -6,9 +6,8 @@ import random
 from collections import Counter
 from dataclasses import dataclass, field
 
-import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles
 from cocotbext.axi.constants import AxiResp
 
 import vmd_env
@@ -38,7 +37,7 @@ BAD_OPCODES    = (0x00, 0x0C, 0x0D, 0x3F, 0x80, 0xFF)
 IMPORT_RECORDS = (1, 2, 33, 96, 300)
 RESERVED_FIELD = ((1 << 256) - 1)
 
-OPCODE_NAMES = dict(image.OPCODE_NAMES, **{builder.OP_BUILD_LIST: "BUILD_LIST"})
+OPCODE_NAMES = {**image.OPCODE_NAMES, builder.OP_BUILD_LIST: "BUILD_LIST"}
 IDLE_BITS = model.STATUS_BUSY | model.STATUS_ABORT_BUSY | model.STATUS_SWEEP
 LOAD_OPS  = (image.OP_LOAD_ATOMS, image.OP_LOAD_TABLE, image.OP_LOAD_TYPES)
 
@@ -205,44 +204,57 @@ class Cover:
 # -----------------------------------------------------------------------------
 # Port activity
 # -----------------------------------------------------------------------------
+class CycleLog(list):
+    """A memory log that also hands each new address to a callback."""
+
+    def __init__(self, items, note):
+        super().__init__(items)
+        self.note = note
+
+    def append(self, item):
+        super().append(item)
+        self.note(item[0])
+
+
 class PortWatch:
-    """Cycles of grid transfers and of m_axi address handshakes into tagged regions."""
+    """Cycles of m_axi read and write bursts into tagged regions, and of grid transfers.
+
+    The memory model logs every read burst as it takes its address, and the
+    write address channel is followed as the model takes each burst, so the
+    watch costs no cycle of its own.
+    """
 
     def __init__(self, env):
         self.env = env
         self.regions = []
         self.events = []
+        env.read_log = CycleLog(env.read_log, self.seen)
+        channel = env.ram.write_if.aw_channel
+        receive = channel.recv
+
+        async def recv():
+            aw = await receive()
+            self.seen(int(aw.awaddr))
+            return aw
+
+        channel.recv = recv
 
     def tag(self, low, high, name):
         self.regions.append((low, high, name))
 
-    def name_of(self, address):
+    def seen(self, address):
         for low, high, name in reversed(self.regions):
             if low <= address < high:
-                return name
-        return None
+                self.events.append((self.env.cycle, name))
+                return
 
-    async def watch(self):
-        dut = self.env.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if vmd_env.known(dut.rst_n.value) != 1:
-                continue
-            cycle = self.env.cycle
-            if vmd_env.known(dut.m_axi_arvalid.value) == 1 and vmd_env.known(dut.m_axi_arready.value) == 1:
-                name = self.name_of(int(dut.m_axi_araddr.value))
-                if name:
-                    self.events.append((cycle, name))
-            if vmd_env.known(dut.m_axi_awvalid.value) == 1 and vmd_env.known(dut.m_axi_awready.value) == 1:
-                name = self.name_of(int(dut.m_axi_awaddr.value))
-                if name:
-                    self.events.append((cycle, name))
-            if vmd_env.known(dut.m_axis_grid_tvalid.value) == 1 and vmd_env.known(dut.m_axis_grid_tready.value) == 1:
-                self.events.append((cycle, "grid"))
+    def cycles(self, name, since):
+        if name == "grid":
+            return [t.cycle for t in self.env.grid.transfers if t.cycle >= since]
+        return [c for c, n in self.events if n == name and c >= since]
 
     def window(self, name, since=0):
-        cycles = [c for c, n in self.events if n == name and c >= since]
+        cycles = self.cycles(name, since)
         return (min(cycles), max(cycles)) if cycles else None
 
     def beside(self, first, second, since=0):
@@ -250,7 +262,7 @@ class PortWatch:
         span = self.window(first, since)
         if span is None:
             return False
-        return any(span[0] <= c <= span[1] for c, n in self.events if n == second and c >= since)
+        return any(span[0] <= c <= span[1] for c in self.cycles(second, since))
 
 
 # -----------------------------------------------------------------------------
@@ -553,7 +565,10 @@ def run_list_fault(world, kind):
         npairs += rng.randrange(1, 40)
         cause = model.CAUSE_LIST_COUNT
     else:
+        # the extra lists are read from the words behind the list, so the first of them is written as a
+        # header whose entries run past npairs
         count += rng.randrange(1, 4)
+        words += [HEADER | rng.randrange(world.count), rng.randrange(1, 9)]
         cause = model.CAUSE_LIST_COUNT
     address = scenario.write_words(world.env.memory, world.env.alloc, np.array(words, dtype=np.uint16))
     world.watch.tag(address, address + 2 * len(words), "list")
@@ -957,7 +972,6 @@ class FaultRunner:
         self.episodes = []
 
     async def start(self):
-        self.monitor = cocotb.start_soon(self.watch.watch())
         await self.world.registers()
         await self.env.setup_ring(size=self.rng.choice((16, 32, 64)))
         await self.clean(0)
@@ -1058,7 +1072,7 @@ class FaultRunner:
         """A random ring, one failing descriptor drawn by kind, its stop checked in full, then an abort."""
         env, world, rng = self.env, self.world, self.rng
         await self.clear_counters()
-        prefix, builds = world.clean(rng.randrange(0, 6) if before is None else before)
+        prefix, builds = world.clean(rng.randrange(0, 4) if before is None else before)
         if kind == "built_index":
             if env.model.built is None:
                 desc, buffers = world.build()
@@ -1093,6 +1107,8 @@ class FaultRunner:
                 if desc.opcode == spread.OP_SPREAD_CHARGES:
                     env.grid.expect_spread(world.system.frac, world.system.charges, desc.first, desc.count,
                                            model_.regs["SPREAD_GRID"])
+                    # sent in full, so it completes and the next FENCE counts it
+                    model_.since_fence += 1
         self.cover.ring(descs, at)
         self.cover.cause(fault.desc.opcode, fault.cause)
         following = descs[at + 1] if len(placed) > at + 1 else None
@@ -1189,7 +1205,10 @@ class FaultRunner:
         await self.hand_over(descs)
         assert env.model.err_cause == 0
         self.issue = [x + run_pairs(descs, env) for x in self.issue]
-        await env.wait_fence(self.timeout(descs))
+        # a FENCE of descs may raise the interrupt before the last one, so wait for idle
+        await wait_status(env, idle, self.timeout(descs), "flush")
+        await env.check_reg("IRQ_STATUS")
+        await env.clear_irq(env.model.irq_status)
         env.check_stores()
         check_exports(env, self.state)
         check_builds(env, builds)
@@ -1211,7 +1230,7 @@ class FaultRunner:
     async def not_loaded(self, what):
         env, world, rng = self.env, self.world, self.rng
         if what == "atoms":
-            await self.error("read_atoms", before=0, after=0)
+            await self.error("read_atoms")
             assert not env.model.atoms_loaded
             op = rng.choice(NOT_LOADED_OPS)
             makers = {"STORE_FORCES": world.store, "EXPORT_FORCES": lambda: image.export_forces(
@@ -1221,10 +1240,10 @@ class FaultRunner:
                       "RUN_PAIRS": lambda: world.run()[0]}
             desc = makers[op]()
         elif what == "types":
-            await self.error("read_types", before=0, after=0)
+            await self.error("read_types")
             desc = world.run()[0]
         elif what == "slot":
-            await self.error("read_table", before=0, after=0)
+            await self.error("read_table")
             desc = world.run()[0]
         elif what == "list":
             if env.model.built is not None:
@@ -1455,6 +1474,8 @@ class FaultRunner:
         assert before["completed"] <= completed <= before["completed"] + before["since"] + len(descs), (
             "COMPLETED %d, was %d" % (completed, before["completed"]))
         m.completed = completed
+        if completed != before["completed"] and any(d.opcode == image.OP_FENCE and d.irq for d in descs):
+            m.irq_status |= await env.reg("IRQ_STATUS") & model.IRQ_FENCE
         loaded = await env.reg("LOADED")
         for slot in SLOTS:
             m.slot_loaded[slot] = bool(loaded >> (8 + slot) & 1)

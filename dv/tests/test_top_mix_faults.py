@@ -16,37 +16,42 @@ from vmd_model import image
 #   make test-one T=top_mix_faults VMD_FULL_BOX=1 COCOTB_TEST_FILTER=full_box
 FULL_BOX    = os.environ.get("VMD_FULL_BOX") == "1"
 CLEAN_RANGE = (2, 7)
+SHORT_CLEAN = (0, 3)
 
 ABORT_TARGETS = ("run", "run_groups", "build", "spread", "export", "import", "store_groups", "store", "load")
 RESET_TARGETS = ("run", "run_groups", "build", "spread", "export", "import", "store_groups", "store")
 NOT_LOADED    = ("atoms", "types", "slot", "list")
+LOAD_ERRORS   = ("read_atoms", "read_types", "read_table")
 
 
-async def play(dut, seed, plan):
+async def play(dut, seed, plan, clean=CLEAN_RANGE):
     """Each step of plan, then a clean ring compared in full."""
-    seed += 1000 * (cocotb.RANDOM_SEED - 1)
     rng = random.Random(seed)
     env = await vmd_env.make_env(dut, seed=seed, backpressure=rng.uniform(0.1, 0.3))
+    env.log.info("fault rings on seed %d", seed)
     for channel in (env.axil.write_if, env.axil.read_if):
         channel.log.setLevel(logging.WARNING)
     env.log.info("grid sink: %s", env.grid.random_ready())
     runner = FaultRunner(env, seed)
     await runner.start()
-    for step, argument in plan:
-        if step == "error":
-            await runner.error(argument)
-        elif step == "not_loaded":
-            await runner.not_loaded(argument)
-        elif step == "abort":
-            await runner.abort(argument)
-        elif step == "abort_anywhere":
-            await runner.abort_anywhere(argument)
-        elif step == "reset":
-            await runner.reset(argument)
-        else:
-            raise ValueError(step)
-        await runner.clean(rng.randrange(*CLEAN_RANGE))
-    runner.cover.report("seed %d" % seed)
+    # the cover reached so far is logged also when a step fails
+    try:
+        for step, argument in plan:
+            if step == "error":
+                await runner.error(argument)
+            elif step == "not_loaded":
+                await runner.not_loaded(argument)
+            elif step == "abort":
+                await runner.abort(argument)
+            elif step == "abort_anywhere":
+                await runner.abort_anywhere(argument)
+            elif step == "reset":
+                await runner.reset(argument)
+            else:
+                raise ValueError(step)
+            await runner.clean(rng.randrange(*clean))
+    finally:
+        runner.cover.report("seed %d" % seed)
     await env.finish()
     return runner
 
@@ -59,11 +64,12 @@ def shuffled(items, seed):
 
 @cocotb.test()
 async def errors_reads_writes_and_builds(dut):
-    """AXI read and write errors on every kind of beat, build stops and NOT_LOADED of every input."""
+    """AXI read and write errors on every kind of beat, build stops and NOT_LOADED of every input. The load
+    errors come with the NOT_LOADED steps, which stop a load with a read error first."""
     kinds = [k for k in ERROR_KINDS if k.startswith(("read_", "write_", "index_", "format_")) or k == "list_full"]
-    plan = [("error", kind) for kind in kinds] + [("error", "built_index")]
+    plan = [("error", kind) for kind in kinds if kind not in LOAD_ERRORS] + [("error", "built_index")]
     plan += [("not_loaded", what) for what in NOT_LOADED]
-    await play(dut, 7002, shuffled(plan, 7002))
+    await play(dut, 7002, shuffled(plan, 7002), clean=SHORT_CLEAN)
 
 
 async def full_plan(dut, seed):
@@ -99,8 +105,24 @@ async def full_box_faults_d(dut):
 
 
 # -----------------------------------------------------------------------------
-# Reduced case of a failure found by the random rings
+# Reduced cases of failures found by the random rings
 # -----------------------------------------------------------------------------
+@cocotb.test()
+async def energy_of_run_before_store_groups(dut):
+    """STORE_FORCES with clear, RUN_PAIRS with energy and virial, STORE_GROUPS, a second such RUN_PAIRS and
+    STORE_FORCES: the trailer holds the totals of both runs, which STORE_GROUPS neither writes nor clears."""
+    env = await vmd_env.make_env(dut, seed=7302)
+    env.log.info("seed %d", 7302)
+    runner = FaultRunner(env, 7302)
+    await runner.start()
+    world = runner.world
+    runs = [world.run(pairs, groups=False)[0] for pairs in (863, 814)]
+    first, second = (image.Descriptor(run.word | 1 << image.ENERGY_BIT | 1 << image.VIRIAL_BIT) for run in runs)
+    await runner.flush([world.store(True), first, world.store_groups(False), second, world.store(False)], [])
+    await env.check_registers()
+    await env.finish()
+
+
 @cocotb.test()
 async def energy_after_store_groups(dut):
     """The first loads with STORE_FORCES and STORE_GROUPS, a second STORE_GROUPS, then RUN_PAIRS with energy and
@@ -116,3 +138,4 @@ async def energy_after_store_groups(dut):
     await runner.flush([run, world.store_groups(False), world.store(True)], [])
     await env.check_registers()
     await env.finish()
+

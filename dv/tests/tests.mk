@@ -59,6 +59,7 @@ TEST_top_mix_large         := vmd_top           large
 TEST_top_mix_faults        := vmd_top           small
 TEST_top_mix_faults_decode := vmd_top           small
 TEST_top_mix_faults_aborts := vmd_top           small
+TEST_top_mix_faults_large  := vmd_top           large
 TEST_scatter               := tb_scatter        unit   dv/tests/hdl/tb_scatter.v rtl/vmd_scatter.v rtl/vmd_accum_bank.v rtl/vmd_fifo.v rtl/vmd_rr_arb.v rtl/vmd_ram_1r1w.v
 START_scatter              := random
 TEST_reduce                := tb_reduce         unit   dv/tests/hdl/tb_reduce.v rtl/vmd_reduce.v

@@ -33,6 +33,8 @@ The plan for per-group accumulators was reviewed in the same way, with a
 normal step with groups, two overlapped runs with ``groups`` set on one and
 clear on the other, STORE_GROUPS beside runs, spreads, errors, aborts and
 resets, and the ordering rules of the earlier features worked through it.
+Faults found later by the testbench in a design that had passed its review
+are given in section 9.
 
 2. First review
 ===============
@@ -215,4 +217,22 @@ in the following table.
           the carried group data add about 300 flops per pipeline, and              sum from every pipeline before the next, into one running total    reduction unit before and after (README, section 5);
           a read-out of every sum of one pipeline before the next would                                                                                ``top_groups_store`` store_groups_read_out_time; ``top_groups_full_large``
           need twenty running totals in the reduction unit                                                                                             groups_reduced_box_large; ``reduce`` test_group_readout
+   =====  ==============================================================  ========  =================================================================  ==========================================================================
+
+9. Findings of verification
+===========================
+
+The random fault rings of the top-level tests found one fault that the
+review had missed. It is given in the following table.
+
+.. table:: Findings of verification
+
+   =====  ==============================================================  ========  =================================================================  ==========================================================================
+   Case   Failing case                                                    Severity  Fix                                                                Covered by
+   =====  ==============================================================  ========  =================================================================  ==========================================================================
+   DR-V1  a STORE_GROUPS after a STORE_FORCES with clear ends with        high      the end of a group job is kept out of the engine's                 ``top_mix_faults`` energy_after_store_groups; engine checker
+          ``reduce_clear``, because the group job leaves the store's                ``reduce_clear`` condition, which now needs the group job flag     a_reduce_clear_cause in every simulation, which fails in ``desc_engine``
+          ``clear`` and trailer flags in place, so the energy and                   low                                                                test_groups_step on the old engine; ``top_mix_faults_aborts``
+          virial of the runs since that store are lost and the next                                                                                    aborts_and_resets
+          trailer is short
    =====  ==============================================================  ========  =================================================================  ==========================================================================

@@ -146,13 +146,10 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          behind the cases that run before it in the module. The cause,
                                                          the checker's rule or unknown words that the packer writes, was
                                                          not found. The case keeps its place in the module
-   K48   the reduction checker's a_totals fails at a     after loads with a STORE_FORCES and a STORE_GROUPS and one more
-         STORE_FORCES behind RUN_PAIRS with energy and   STORE_GROUPS, a RUN_PAIRS with energy, a STORE_GROUPS and a
-         a STORE_GROUPS                                  STORE_FORCES with clear, the checker finds energy total 0 at zero
-                                                         where it expects the run's energy, and it ends the simulation.
-                                                         ``top_mix_faults`` energy_after_store_groups reproduces it, and
-                                                         the random cases of ``top_mix_faults_decode`` and
-                                                         ``top_mix_faults_aborts`` meet it. The Interface Specification,
-                                                         section 8.2, says that STORE_GROUPS neither writes nor clears the
-                                                         energy total. Whether the RTL or the checker is at fault is open
+   K48   ``top_mix_faults_decode``                       the engine fault that stopped it at the reduction checker's
+         errors_decode_and_lists fails                   a_totals (Design Review, DR-V1) is fixed. The case now runs on
+                                                         and stops at a RUN_PAIRS list fault, where the model reports
+                                                         LIST_FORMAT and the fault case expects LIST_COUNT, before the
+                                                         block's stop is compared. Whether the model or the fault case
+                                                         is at fault is open
    ====  ==============================================  ================================================================

@@ -132,7 +132,12 @@ also ``dma_wr_idle``.
 STORE_FORCES runs ``reduce_collect`` (wait for ``reduce_busy`` low), then
 ``store_start`` to the scatter unit and a store job of
 ``ceil(ATOM_COUNT / 2) + 1`` beats to the DMA, waits for ``store_done``, and
-pulses ``reduce_clear`` when ``clear`` is set.
+pulses ``reduce_clear`` when ``clear`` is set. ``reduce_clear`` also zeroes the
+pipelines' energy and virial partials, so it is raised only at the end of a
+STORE_FORCES with ``clear`` and after an abort. A STORE_GROUPS shares the
+store job and leaves the store's ``clear`` and trailer flags as the last
+STORE_FORCES set them, so the end of a group job is kept out of the
+``reduce_clear`` condition by the group job flag.
 
 STORE_GROUPS is taken at global idle like STORE_FORCES. The scheduler's idle
 follows its last issue by more than ``PIPE_LAT`` cycles, so the engine waits

@@ -511,7 +511,9 @@ energy added after every STORE_GROUPS (section 3.2).
                                              import or build while the read-out is busy, a drain that ends
                                              only after the read-out, ``groups_abort`` a one-cycle pulse with
                                              the error clear and the totals' clear, outside a drain and a
-                                             read-out, all quiet in reset
+                                             read-out, the totals' clear only with an abort or once after a
+                                             STORE_FORCES with clear, never after a STORE_GROUPS
+                                             (``a_reduce_clear_cause``), all quiet in reset
    ``vmd_groups_chk``        top level       the store data port carrying the group beats or the scatter
                                              unit's beats, never both, no pair entering a pipeline while the
                                              sums are read or cleared (``a_no_pair_in_readout``), a read-out

@@ -348,8 +348,10 @@ module vmd_desc_engine_jobs (
       imp_start_reg <= 1'b0;
       lb_start_reg <= 1'b0;
       groups_start_reg <= 1'b0;
-      reduce_clear_reg <= clear_all ||
-          (job_done && jstate_reg == JS_STORE_WAIT && store_clear_reg && store_trailer_reg);
+      // A STORE_GROUPS leaves the store flags of the STORE_FORCES before it
+      // in place, so its end must not clear the totals and partials.
+      reduce_clear_reg <= clear_all || (job_done && jstate_reg == JS_STORE_WAIT &&
+          !groups_job_reg && store_clear_reg && store_trailer_reg);
       groups_abort_reg <= clear_all;
       guard_reg <= (guard_reg != {GUARD_W{1'b0}}) ? guard_reg - 1'b1 : guard_reg;
       group_wait_reg <= (group_wait_reg != {WAIT_W{1'b0}}) ? group_wait_reg - 1'b1 : group_wait_reg;

@@ -160,6 +160,19 @@ module vmd_desc_engine_chk (
     end
   end
 
+  // Totals clear owed by the last read-out, a STORE_FORCES with clear
+  logic clear_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_owed <= 1'b0;
+    end else if (store_start) begin
+      clear_owed <= store_trailer && store_clear;
+    end else if (reduce_clear || groups_start) begin
+      clear_owed <= 1'b0;
+    end
+  end
+
   // Reset: no request or pulse from the cycle after rst_n is sampled low
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=>
@@ -400,6 +413,12 @@ module vmd_desc_engine_chk (
   assert property (groups_abort |-> err_clear && reduce_clear && !drain && !groups_busy);
   a_groups_abort_pulse :
   assert property (groups_abort |=> !groups_abort);
+
+  // The energy and virial totals and the pipelines' partials are cleared
+  // only by an abort or once for a STORE_FORCES with clear. A STORE_GROUPS
+  // or an EXPORT_FORCES leaves them as they are.
+  a_reduce_clear_cause :
+  assert property (reduce_clear |-> groups_abort || clear_owed);
 
   // Pulses
   a_sweep_pulse :

@@ -1281,12 +1281,17 @@ with the new lines and were followed. The formatter realigned the line of M21
 when the group read-out was added, leaving the statement unchanged, so the
 row was moved to its new line with its old and new text realigned in the
 same way. No row was dropped at this draw.
+Rows M58 and M59 were drawn for the fix of the engine's totals clear after a
+STORE_GROUPS (Design Review, DR-V1) from the lines changed by that fix, with
+``--control 5 --datapath 0`` and the default seed. The fix changed two lines
+that the draw can pick, both in the engine's job sequencer, so the draw
+returned two rows. M11 and M54 moved with the new lines and were followed.
 
 A run that a checker assertion stops leaves no results file. Such a run counts
 as a kill when its log shows a test case running and failing, and as no build
 otherwise.
 
-The table holds 54 rows, 27 in control and 27 in datapath units. The
+The table holds 56 rows, 29 in control and 27 in datapath units. The
 following table lists them.
 
 .. csv-table:: Mutant table (deliberate test bugs)
@@ -1416,6 +1421,12 @@ own times in that run.
    M53  groups_job_reset          proved  44
    M57  group_carry_reset         proved  68
    ===  ========================  ======  ========
+
+After the fix of DR-V1, M58 and M59 were run alone with ``make
+mutants-test-M58`` and ``make mutants-test-M59``. Both were killed in
+``desc_engine`` test_step by the engine checker's ``a_reduce_clear_cause``.
+The moved rows M11 and M54 were run again in the same way and were killed.
+``make mutants`` as a whole was not run again.
 
 
 6. Coverage

@@ -511,7 +511,9 @@ energy added after every STORE_GROUPS (section 3.2).
                                              import or build while the read-out is busy, a drain that ends
                                              only after the read-out, ``groups_abort`` a one-cycle pulse with
                                              the error clear and the totals' clear, outside a drain and a
-                                             read-out, all quiet in reset
+                                             read-out, the totals' clear only with an abort or once after a
+                                             STORE_FORCES with clear, never after a STORE_GROUPS
+                                             (``a_reduce_clear_cause``), all quiet in reset
    ``vmd_groups_chk``        top level       the store data port carrying the group beats or the scatter
                                              unit's beats, never both, no pair entering a pipeline while the
                                              sums are read or cleared (``a_no_pair_in_readout``), a read-out
@@ -1365,6 +1367,11 @@ with the new lines and were followed. The formatter realigned the line of M21
 when the group read-out was added, leaving the statement unchanged, so the
 row was moved to its new line with its old and new text realigned in the
 same way. No row was dropped at this draw.
+Rows M58 and M59 were drawn for the fix of the engine's totals clear after a
+STORE_GROUPS (Design Review, DR-V1) from the lines changed by that fix, with
+``--control 5 --datapath 0`` and the default seed. The fix changed two lines
+that the draw can pick, both in the engine's job sequencer, so the draw
+returned two rows. M11 and M54 moved with the new lines and were followed.
 
 A run that a checker assertion stops leaves no results file. Such a run counts
 as a kill when its log shows a test case running and failing, and as no build
@@ -1378,7 +1385,7 @@ filter that ``make test-one TESTCASE=`` sets, and runs the whole module as
 before only if that case passes. A row without a case, such as a newly drawn
 one, runs its whole module. The verdict rule is unchanged.
 
-The table holds 54 rows, 27 in control and 27 in datapath units. The
+The table holds 56 rows, 29 in control and 27 in datapath units. The
 following table lists them.
 
 .. csv-table:: Mutant table (deliberate test bugs)
@@ -1532,6 +1539,12 @@ table gives, and 429 s and 580 s in the present one. ``make mutants JOBS=2``
 then passed all 54 rows in 652 s of wall time on the same machine, and its
 jobs took 1,169 s of processor time, 503 s of them in the M24 proof and 150 s
 in the 44 test runs.
+
+After the fix of DR-V1, M58 and M59 were run alone with ``make
+mutants-test-M58`` and ``make mutants-test-M59``. Both were killed in
+``desc_engine`` test_step by the engine checker's ``a_reduce_clear_cause``.
+The moved rows M11 and M54 were run again in the same way and were killed.
+``make mutants`` as a whole was not run again.
 
 
 6. Coverage

@@ -17,8 +17,7 @@
 # next; a hook may inject errors, abort or reset there, and Phase.fault is
 # free for its own notes. Hand-over stops once the model has stopped.
 # Phase.check(mix) compares the phase with the model, and Phase.marks holds
-# the lengths of the model's record lists when the phase began. mix.avoid
-# names the Known Issues items whose stimulus the draws leave out, and
+# the lengths of the model's record lists when the phase began, and
 # mix.cover counts the meeting points reached.
 
 import logging
@@ -93,11 +92,6 @@ MOTIFS = (
     ("spread_wide", "export", "store"),
 )
 MOTIF_SHARE = 0.35
-
-# Known Issues items whose stimulus the draws leave out, so that a seed goes on past them. Each keeps a
-# directed case of its own, listed as a known failure.
-AVOIDED = ("K47", "K48")
-PRIME_WORDS = 16 * 32                    # the packer's beat buffer, filled once
 
 # Descriptor draw weights
 WEIGHTS = {
@@ -214,8 +208,6 @@ class PlanState:
     held: Held = None
     regs: dict = field(default_factory=dict)
     exports: list = field(default_factory=list)     # (first, count) of recent exports
-    energy_pending: bool = False         # a run with energy or virial since the last STORE_FORCES
-    cleared: bool = False                # a STORE_FORCES with clear since reset
 
 
 @lru_cache(maxsize=None)
@@ -252,14 +244,13 @@ def scaled_slot(segments):
 # Ring
 # -----------------------------------------------------------------------------
 class MixRing:
-    def __init__(self, env, seed, atoms=ATOMS, weights=None, avoid=AVOIDED):
+    def __init__(self, env, seed, atoms=ATOMS, weights=None):
         self.env = env
         self.seed = seed
         self.rng = random.Random(seed)
         self.timing = random.Random("timing %d" % seed)
         self.nprng = np.random.default_rng(seed)
         self.weights = dict(WEIGHTS if weights is None else weights)
-        self.avoid = set(avoid)
         self.hooks = []
         self.phases = []
         self.cover = Coverage(self)
@@ -322,13 +313,6 @@ class MixRing:
         items += [self.item(image.load_table(slot, self.slots[slot][0]), "load_table") for slot in slots]
         address, ntypes = self.type_sets[0]
         items.append(self.item(image.load_types(address, ntypes), "load_types"))
-        if "K47" in self.avoid:
-            # A first build of the slab z = 0 (the whole grid on the large build), which writes every row of the
-            # builder's beat buffer, so that no later build reads a row never written. Both were seen to pass.
-            size = atoms.grid.size
-            top = size[2] - 1 if self.env.build == "large" else 0
-            items += self.draw_build(Grid(size, atoms.grid.reach, atoms.grid.periodic, (0, 0, 0),
-                                          (size[0] - 1, size[1] - 1, top)), 0.45, PRIME_WORDS)
         items.append(self.item(image.fence(True), "fence"))
         await self.run_phase(Phase("loads", setup, items, self.channel_draw()))
 
@@ -430,9 +414,7 @@ class MixRing:
 
     def run_flags(self):
         rng = self.rng
-        flags = dict(energy=rng.random() < 0.7, virial=rng.random() < 0.6, groups=rng.random() < 0.5)
-        self.state.energy_pending |= flags["energy"] or flags["virial"]
-        return flags
+        return dict(energy=rng.random() < 0.7, virial=rng.random() < 0.6, groups=rng.random() < 0.5)
 
     def draw_run(self):
         shape, nlist = self.random_list()
@@ -446,8 +428,6 @@ class MixRing:
         address = env.alloc.alloc(scenario.store_size(count))
         env.prepare_store(address, count)
         desc = image.store_forces(address, self.rng.random() < 0.6)
-        self.state.energy_pending = False
-        self.state.cleared |= desc.clear
         return self.item(desc, "store", [Region(address, address + scenario.store_size(count), "store", 0)])
 
     def draw_store_groups(self):
@@ -518,7 +498,7 @@ class MixRing:
             first = rng.randrange(count - length + 1)
         return self.item(image.spread_charges(first, length), "spread")
 
-    def draw_build(self, window=None, list_cutoff=None, least=0):
+    def draw_build(self, window=None, list_cutoff=None):
         env, rng = self.env, self.rng
         atoms = self.state.atoms
         regs = self.state.regs
@@ -532,7 +512,6 @@ class MixRing:
         excl = rng.random() < 0.6
         held = self.state.held is not None
         need = self.build_words(atoms, planned, excl)
-        assert need >= least, "a build of %d words, %d wanted" % (need, least)
         capacity = need + rng.choice((0, 0, 1, rng.randrange(2, 200), rng.randrange(200, 4000)))
         buffers = vmd_env.BuildBuffers(capacity=capacity, cells=atoms.cells, excl=atoms.rows if excl else None)
         buffers.list = env.alloc.alloc(buffers.region, align=4096)
@@ -644,9 +623,6 @@ class MixRing:
         if kind == "build":
             # the build's own registers must suit its cell table
             return full
-        if kind == "store_groups" and "K48" in self.avoid:
-            # STORE_GROUPS loses the pipelines' energy and virial after an earlier STORE_FORCES with clear
-            return not (state.cleared and state.energy_pending)
         return True
 
     def draw_phase(self, length, name=None):

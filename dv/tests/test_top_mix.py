@@ -15,8 +15,8 @@ from vmd_model import image, scenario
 #   make test-one T=top_mix VMD_FULL_BOX=1 COCOTB_TEST_FILTER=full_box
 FULL_BOX     = os.environ.get("VMD_FULL_BOX") == "1"
 LENGTHS      = (14, 14, 14)
-# Seed 101 trips K47 when it runs first in a fresh simulation, and passes behind the others
-FULL_SEEDS   = tuple(range(102, 109)) + (101,)
+# Seed 101 runs first, as its first build after reset once met the packer's unknown words past a list
+FULL_SEEDS   = tuple(range(101, 109))
 FULL_LENGTHS = (24,) * 6
 DIRECTED     = 7
 
@@ -70,9 +70,9 @@ async def mix_full_box(dut, seed):
 # -----------------------------------------------------------------------------
 # Reduced cases
 # -----------------------------------------------------------------------------
-async def loaded_mix(dut, avoid=()):
+async def loaded_mix(dut):
     env = await vmd_env.make_env(dut, seed=DIRECTED, backpressure=0.1)
-    mix = MixRing(env, DIRECTED, avoid=avoid)
+    mix = MixRing(env, DIRECTED)
     await mix.start(64)
     return mix
 

@@ -141,10 +141,4 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          every datapath register being written only with ``advance``, on
                                                          the flow task, which leaves ``advance`` free, and on the
                                                          simulation tests
-   K48   ``top_mix_faults_decode``                       the engine fault that stopped it at the reduction checker's
-         errors_decode_and_lists fails                   a_totals (Design Review, DR-V1) is fixed. The case now runs on
-                                                         and stops at a RUN_PAIRS list fault, where the model reports
-                                                         LIST_FORMAT and the fault case expects LIST_COUNT, before the
-                                                         block's stop is compared. Whether the model or the fault case
-                                                         is at fault is open
    ====  ==============================================  ================================================================

@@ -252,6 +252,11 @@ def test_list_errors(small_water):
     list_error_case(small_water, [H | 1, 1, 0xC002], 1, 1, model.CAUSE_LIST_FORMAT)
     list_error_case(small_water, [H | 1, 2, 2, 3], 1, 1, model.CAUSE_LIST_COUNT)
     list_error_case(small_water, [H | 1, 1, 2, H | 2, 0], 2, 2, model.CAUSE_LIST_COUNT)
+
+    # count raised past the lists written: the next header lies inside the list's words
+    list_error_case(small_water, [H | 1, 1, 2, 0, 0], 2, 1, model.CAUSE_LIST_FORMAT)
+    list_error_case(small_water, [H | 1, 1, 2, H | 2, 3, 4], 2, 1, model.CAUSE_LIST_COUNT)
+    list_error_case(small_water, [H | 1, 1, 2, H | 2, 0], 2, 1, model.CAUSE_NONE)
     list_error_case(small_water, [H | 1, 0], 1, 0, model.CAUSE_NONE)
     list_error_case(small_water, [], 0, 0, model.CAUSE_NONE)
 

@@ -208,11 +208,12 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # regions with halo export and import, built on the block from cell lists and
 # spread to the charge grid, every case named *full_box*. A module
 # runs two full steps, which takes longer than the per-module limit of the
-# per-landing tests. The mixed random rings add eight longer seeds here.
+# per-landing tests. The mixed random rings add nine seeds and the large
+# build's fault ring here.
 FULL_TESTS   := top_step top_step_large top_triclinic_step top_triclinic_large \
                 top_halo_decomp top_halo_decomp_large top_build_full top_build_full_large \
                 top_build_decomp_large top_spread_full top_spread_full_large top_groups_full \
-                top_groups_full_large top_mix top_mix_faults
+                top_groups_full_large top_mix top_mix_faults top_mix_faults_large
 FULL_JOBS    ?= $(JOBS)
 FULL_TIMEOUT ?= 3600
 

@@ -49,15 +49,16 @@ async def mix_seed_2(dut):
 
 
 @cocotb.test()
-async def mix_seed_3(dut):
-    """Three phases of every descriptor, seed 3."""
-    await mixed_ring(dut, 3, LENGTHS)
-
-
-@cocotb.test()
 async def mix_seed_4(dut):
     """Three phases of every descriptor, seed 4."""
     await mixed_ring(dut, 4, LENGTHS)
+
+
+# Seed 3 reaches no row that seeds 1, 2 and 4 leave out, so it runs with the longer seeds
+@cocotb.test(skip=not FULL_BOX)
+async def full_box_mix_seed_3(dut):
+    """Three phases of every descriptor, seed 3."""
+    await mixed_ring(dut, 3, LENGTHS)
 
 
 @cocotb.test(skip=not FULL_BOX)

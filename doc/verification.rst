@@ -565,11 +565,14 @@ table.
    ``top_random``                random rings on fixed seeds with reloads, stores, fences, varied lists and
                                  doorbells while busy, failing descriptors and aborts with recovery, every
                                  store, register and counter
-   ``top_mix``                   random rings of every descriptor and flag on four fixed seeds, three phases
+   ``top_mix``                   random rings of every descriptor and flag on seeds 1, 2 and 4, three phases
                                  each, with box, cutoff, class map, build and charge grid registers changed
-                                 between phases and between descriptors, and the reduced case of K48
-   ``top_mix_large``             one seed of the mixed random rings on the large build
-   ``top_mix_fresh``             the reduced case of K47, which must run first after the simulation starts
+                                 between phases and between descriptors, and the energy and virial of a run
+                                 carried through a STORE_GROUPS to the next trailer after a cleared store
+   ``top_mix_large``             one seed of the mixed random rings on the large build (seed 501)
+   ``top_mix_fresh``             the first BUILD_LIST after reset, on two corner cells, which must run first
+                                 after the simulation starts because the packer's unknown words past a list
+                                 showed only while its beat buffer was unwritten
    ``top_macros``                RAMs tiled onto the macro models: loads, an abort in the middle of a list,
                                  then a step in two back-to-back runs, with backpressure on every channel
    ``top_halo``                  exports of one atom, of an odd count from an odd first, of the last atom and
@@ -661,15 +664,18 @@ table.
                                  NOT_LOADED of every input after a load cut by a read error, each at a
                                  random place of a random ring with its report, counters, accumulators and
                                  written memory checked before the abort, each followed by a clean ring
-                                 (seed 7002), and the reduced cases of K48 and K49
+                                 (seed 7002), and two rings that carry a run's energy and virial through a
+                                 STORE_GROUPS to the next trailer, after a cleared store and behind an
+                                 earlier STORE_GROUPS (Design Review, DR-V1)
    ``top_mix_faults_decode``     decode faults of every opcode and list faults of runs and imports the same way
                                  (seed 7001)
    ``top_mix_faults_aborts``     aborts in the middle of every long descriptor and at random cycles, and
                                  resets in mid-traffic with an access in the first cycle after them (seed
                                  7003)
-   ``top_mix_faults_large``      list, store, import and exclusion-row errors, a NOT_LOADED, an abort in
-                                 mid-run, an abort at a random cycle and a reset in mid-spread on the large
-                                 build (seed 7005)
+   ``top_mix_faults_large``      the first BUILD_LIST after reset of ``top_mix_fresh`` on the large build,
+                                 and in ``make test-full`` list, store, import and exclusion-row errors, a
+                                 NOT_LOADED, an abort in mid-run, an abort at a random cycle and a reset in
+                                 mid-spread on the large build (seed 7005)
    ============================  ============================================================================
 
 The fault rings of the four ``top_mix_faults`` modules draw every ring from
@@ -683,19 +689,19 @@ and ``top_mix_faults_aborts`` and 0 to 2 in the other two, and an error ring 0
 to 3 in front of the failing descriptor and 0 to 2 behind it. Each module logs
 the meeting points of the Interface Specification, section 8.2, that its rings
 brought together and checked, and the (descriptor, cause) pairs it reached.
-``top_mix_faults`` reached all six cause codes of its plan (AXI_READ,
-AXI_WRITE, INDEX, LIST_FORMAT, LIST_FULL and NOT_LOADED) on 14 pairs, and 17
-rows: abort while a built list is held, after SPREAD_CHARGES, error stop of a
-later descriptor, error stop while a spread is held, EXPORT_FORCES after an
-add, STORE_GROUPS after RUN_PAIRS, STORE_GROUPS and the totals, IMPORT_FORCES
-and RUN_PAIRS, RUN_PAIRS after STORE_GROUPS with and without clear, RUN_PAIRS
-after IMPORT_FORCES, RUN_PAIRS after STORE_FORCES with clear, two RUN_PAIRS on
-one atom, SPREAD_CHARGES after LOAD_ATOMS, SPREAD_CHARGES beside
-STORE_FORCES, STORE_FORCES after RUN_PAIRS and STORE_FORCES and the group
-sums. ``top_mix_faults_aborts`` reached 24 rows, among them every abort and
-reset row of a build, a spread, an export or import and a run with ``groups``,
-a second abort during an abort and ``RING_TAIL`` written during the reset
-sweep. ``top_mix_faults_decode`` stops at K49 before its plan ends. The
+``top_mix_faults`` reached six cause codes (AXI_READ, AXI_WRITE, INDEX,
+LIST_FORMAT, LIST_FULL and NOT_LOADED) and 12 rows, ``top_mix_faults_decode``
+eight (AXI_READ, BAD_OPCODE, INDEX, LIST_COUNT, LIST_FORMAT, MISALIGNED, RANGE
+and RESERVED) and 20 rows, so the default run reaches all eleven cause codes.
+``top_mix_faults_aborts`` reached 24 rows, among them every abort and reset
+row of a build, a spread, an export or import and a run with ``groups``, a
+second abort during an abort and ``RING_TAIL`` written during the reset sweep.
+It aborts every long descriptor and at random cycles, and resets a run with
+``groups``, a build, a spread and an export. The resets of a plain run, an
+import, a STORE_GROUPS and a STORE_FORCES run only in the plans of ``make
+test-full`` (``top_mix_faults`` cases ``full_box_faults_a`` to ``_d``, seeds
+7101 to 7104), as does the large build's fault ring, which reached 12 rows and
+four cause codes. The
 rows that these rings cannot reach, because the rings write no register while
 descriptors are in flight, are reached by directed cases: register writes and
 reads in one cycle, the fence bit and counters cleared as they are set
@@ -777,9 +783,16 @@ and Coulomb energy.
 
 The mixed random rings of ``top_mix`` draw every descriptor with every flag
 in phases of 14 draws, each followed by a STORE_FORCES, a STORE_GROUPS and a
-FENCE with irq. A draw is a single descriptor or, about a third of the time, a
-short run of descriptors that meet, such as RUN_PAIRS, SPREAD_CHARGES,
-RUN_PAIRS or EXPORT_FORCES with clear and then IMPORT_FORCES. The lists are
+FENCE with irq. A draw is a single descriptor or, 35% of the time, a short run
+of descriptors that meet, such as RUN_PAIRS, SPREAD_CHARGES, RUN_PAIRS or
+EXPORT_FORCES with clear and then IMPORT_FORCES. A single descriptor is
+RUN_PAIRS on a host list with 22%, RUN_PAIRS ``built`` 8% (once a list is
+held), STORE_FORCES 8%, EXPORT_FORCES 8%, IMPORT_FORCES 7%, BUILD_LIST 6%
+(with the whole atom set loaded), SPREAD_CHARGES 10%, STORE_GROUPS 7%, FENCE
+7%, LOAD_TABLE 4%, LOAD_TYPES 3%, LOAD_ATOMS 4% and a register change 6%. No
+kind is held back for a known fault, so STORE_GROUPS also follows runs with
+``energy`` or ``virial`` after a STORE_FORCES with clear, and the first
+BUILD_LIST after reset may be of any size. The lists are
 host lists of the shapes that ``top_random`` draws and the list last built,
 the atoms are three water boxes of 384 atoms (orthorhombic and both skewed
 shapes) in the store order of three grids, with three sets of group bits and
@@ -795,13 +808,19 @@ grid beat is compared with the model, with the checks of the paragraphs above,
 and so are the registers, the interrupt pin and ``CNT_ISSUE``. Each seed logs
 the rows of the table of meeting points (Interface Specification, section 8.2)
 that its phases reached, from the order of the descriptors handed over and
-from the cycles of their transfers on ``m_axi`` and ``m_axis_grid``. The four
-seeds reach 33 of the 52 rows together, as do the eight longer seeds of
-``make test-full``, and the large build's seed reaches 25. The rows they leave out need an abort, an error,
-a reset, a race of two register accesses, a register write that firmware must
-not make, or a list region over the cell table, and the directed cases of the
-modules above reach them. The draws leave out the stimulus of K47 and K48, each
-of which keeps a reduced case listed as a known failure. ``ring_mix.py`` holds
+from the cycles of their transfers on ``m_axi`` and ``m_axis_grid``. Seeds 1, 2
+and 4 reach 31 of the 52 rows together, seed 3 none besides them, and the
+large build's seed 501 reaches 20. Of the longer seeds of ``make test-full``,
+seed 101, run first in a fresh simulation, passed with 28 rows and none
+besides those of the three seeds. The other seven were not run after the
+draws changed. Two rows are within reach of the draws and reached by none of
+these seeds: RUN_PAIRS ``built`` after BUILD_LIST and LOAD_ATOMS while a built
+list is held, which ``top_build_lists`` reaches. The others need an abort, an
+error or a reset, which the fault rings above reach, or a race of two register
+accesses (``top_regs``), ``RING_TAIL`` written while ``ABORT_BUSY``
+(``top_abort``), run or build registers written while their descriptor waits,
+which firmware must not do (``top_overlap`` and ``top_build_lists``), or a
+list region over the cell table (``top_build_errors``). ``ring_mix.py`` holds
 the generator, whose phases have a hook before every doorbell for cases that
 add faults.
 
@@ -824,7 +843,9 @@ the 4,096-atom water box without ``groups``, then with the solute groups and
 with random groups on each build at the same memory timing, and require
 equal results, counters and cycles, 85% utilization and the float64 group
 accuracy. The eight longer seeds of ``top_mix`` run there too, as its case
-``mix_full_box``. ``make test`` skips
+``mix_full_box``, with its seed 3 (``full_box_mix_seed_3``), the four full
+fault plans of ``top_mix_faults`` and the fault ring of
+``top_mix_faults_large`` (``full_box_faults_large``). ``make test`` skips
 these cases and runs reduced boxes of 768 atoms (orthorhombic) and 820 atoms
 (skewed), so that the per-landing run stays short.
 

@@ -511,7 +511,9 @@ energy added after every STORE_GROUPS (section 3.2).
                                              import or build while the read-out is busy, a drain that ends
                                              only after the read-out, ``groups_abort`` a one-cycle pulse with
                                              the error clear and the totals' clear, outside a drain and a
-                                             read-out, all quiet in reset
+                                             read-out, the totals' clear only with an abort or once after a
+                                             STORE_FORCES with clear, never after a STORE_GROUPS
+                                             (``a_reduce_clear_cause``), all quiet in reset
    ``vmd_groups_chk``        top level       the store data port carrying the group beats or the scatter
                                              unit's beats, never both, no pair entering a pipeline while the
                                              sums are read or cleared (``a_no_pair_in_readout``), a read-out
@@ -563,6 +565,14 @@ table.
    ``top_random``                random rings on fixed seeds with reloads, stores, fences, varied lists and
                                  doorbells while busy, failing descriptors and aborts with recovery, every
                                  store, register and counter
+   ``top_mix``                   random rings of every descriptor and flag on seeds 1, 2 and 4, three phases
+                                 each, with box, cutoff, class map, build and charge grid registers changed
+                                 between phases and between descriptors, and the energy and virial of a run
+                                 carried through a STORE_GROUPS to the next trailer after a cleared store
+   ``top_mix_large``             one seed of the mixed random rings on the large build (seed 501)
+   ``top_mix_fresh``             the first BUILD_LIST after reset, on two corner cells, which must run first
+                                 after the simulation starts because the packer's unknown words past a list
+                                 showed only while its beat buffer was unwritten
    ``top_macros``                RAMs tiled onto the macro models: loads, an abort in the middle of a list,
                                  then a step in two back-to-back runs, with backpressure on every channel
    ``top_halo``                  exports of one atom, of an odd count from an odd first, of the last atom and
@@ -649,7 +659,58 @@ table.
                                  its utilization in ``make test-full``
    ``top_groups_full_large``     the same on the large build with 32,000 pairs of the reduced box, and the
                                  read-out time with and without clear
+   ``top_mix_faults``            AXI read errors on ring, list, import, cell-table and exclusion beats, write
+                                 errors on store, export, built-list and group beats, the build stops, and
+                                 NOT_LOADED of every input after a load cut by a read error, each at a
+                                 random place of a random ring with its report, counters, accumulators and
+                                 written memory checked before the abort, each followed by a clean ring
+                                 (seed 7002), and two rings that carry a run's energy and virial through a
+                                 STORE_GROUPS to the next trailer, after a cleared store and behind an
+                                 earlier STORE_GROUPS (Design Review, DR-V1)
+   ``top_mix_faults_decode``     decode faults of every opcode and list faults of runs and imports the same way
+                                 (seed 7001)
+   ``top_mix_faults_aborts``     aborts in the middle of every long descriptor and at random cycles, and
+                                 resets in mid-traffic with an access in the first cycle after them (seed
+                                 7003)
+   ``top_mix_faults_large``      the first BUILD_LIST after reset of ``top_mix_fresh`` on the large build,
+                                 and in ``make test-full`` list, store, import and exclusion-row errors, a
+                                 NOT_LOADED, an abort in mid-run, an abort at a random cycle and a reset in
+                                 mid-spread on the large build (seed 7005)
    ============================  ============================================================================
+
+The fault rings of the four ``top_mix_faults`` modules draw every ring from
+the case's own seed alone, which each case logs. Their clean rings draw
+RUN_PAIRS with 34%, STORE_FORCES 10%, EXPORT_FORCES 8%, IMPORT_FORCES 9%,
+SPREAD_CHARGES 9%, STORE_GROUPS 8%, BUILD_LIST 6%, RUN_PAIRS ``built`` 6%
+(once a list is held), LOAD_TABLE 4% and FENCE 6%, behind the reloads that the
+last fault made necessary and ahead of a STORE_FORCES, a STORE_GROUPS and a
+FENCE. A clean ring holds 2 to 6 drawn descriptors in ``top_mix_faults_decode``
+and ``top_mix_faults_aborts`` and 0 to 2 in the other two, and an error ring 0
+to 3 in front of the failing descriptor and 0 to 2 behind it. Each module logs
+the meeting points of the Interface Specification, section 8.2, that its rings
+brought together and checked, and the (descriptor, cause) pairs it reached.
+``top_mix_faults`` reached six cause codes (AXI_READ, AXI_WRITE, INDEX,
+LIST_FORMAT, LIST_FULL and NOT_LOADED) and 12 rows, ``top_mix_faults_decode``
+eight (AXI_READ, BAD_OPCODE, INDEX, LIST_COUNT, LIST_FORMAT, MISALIGNED, RANGE
+and RESERVED) and 20 rows, so the default run reaches all eleven cause codes.
+``top_mix_faults_aborts`` reached 24 rows, among them every abort and reset
+row of a build, a spread, an export or import and a run with ``groups``, a
+second abort during an abort and ``RING_TAIL`` written during the reset sweep.
+It aborts every long descriptor and at random cycles, and resets a run with
+``groups``, a build, a spread and an export. The resets of a plain run, an
+import, a STORE_GROUPS and a STORE_FORCES run only in the plans of ``make
+test-full`` (``top_mix_faults`` cases ``full_box_faults_a`` to ``_d``, seeds
+7101 to 7104), as does the large build's fault ring, which reached 12 rows and
+four cause codes. The
+rows that these rings cannot reach, because the rings write no register while
+descriptors are in flight, are reached by directed cases: register writes and
+reads in one cycle, the fence bit and counters cleared as they are set
+(``top_regs``), run registers written while a run is in flight or waits
+(``top_overlap``), build registers written during a build and the built-list
+state through loads, builds and stops (``top_build_lists``), ``SPREAD_GRID``
+written while a spread is held (``top_spread``), ``RING_TAIL`` written while
+``ABORT_BUSY`` (``top_abort``) and a list region over the cell table or rows,
+whose result is undefined and only its stop is checked (``top_build_errors``).
 
 The skewed-box corner cases of ``top_triclinic`` use a few dozen atoms in
 boxes just over twice the 0.8 nm cutoff, so that pairs inside the cutoff reach
@@ -720,6 +781,49 @@ The group sums of a run must lie within 1e-5, relative to the sum of the
 magnitudes of the pair energies, of each group pair's float64 Lennard-Jones
 and Coulomb energy.
 
+The mixed random rings of ``top_mix`` draw every descriptor with every flag
+in phases of 14 draws, each followed by a STORE_FORCES, a STORE_GROUPS and a
+FENCE with irq. A draw is a single descriptor or, 35% of the time, a short run
+of descriptors that meet, such as RUN_PAIRS, SPREAD_CHARGES, RUN_PAIRS or
+EXPORT_FORCES with clear and then IMPORT_FORCES. A single descriptor is
+RUN_PAIRS on a host list with 22%, RUN_PAIRS ``built`` 8% (once a list is
+held), STORE_FORCES 8%, EXPORT_FORCES 8%, IMPORT_FORCES 7%, BUILD_LIST 6%
+(with the whole atom set loaded), SPREAD_CHARGES 10%, STORE_GROUPS 7%, FENCE
+7%, LOAD_TABLE 4%, LOAD_TYPES 3%, LOAD_ATOMS 4% and a register change 6%. No
+kind is held back for a known fault, so STORE_GROUPS also follows runs with
+``energy`` or ``virial`` after a STORE_FORCES with clear, and the first
+BUILD_LIST after reset may be of any size. The lists are
+host lists of the shapes that ``top_random`` draws and the list last built,
+the atoms are three water boxes of 384 atoms (orthorhombic and both skewed
+shapes) in the store order of three grids, with three sets of group bits and
+partial counts, and every BUILD_LIST has random home windows, an empty one
+among them, at list cutoffs of 0.3 to 0.62 nm. Register changes between
+descriptors wait until ``RING_HEAD`` has reached the tail and ``RUNS_STARTED``
+counts every run handed over, as the Interface Specification requires of
+firmware (sections 8.3, 8.6 and 8.8). Reads take 50 to 200 cycles, write
+responses 2 to 40, 20 to 300 or 1 to 3 cycles, and ``tready`` of
+``m_axis_grid`` is high, random, or low in stretches of up to 1,500 cycles.
+After each phase every store and trailer, export, built list, group store and
+grid beat is compared with the model, with the checks of the paragraphs above,
+and so are the registers, the interrupt pin and ``CNT_ISSUE``. Each seed logs
+the rows of the table of meeting points (Interface Specification, section 8.2)
+that its phases reached, from the order of the descriptors handed over and
+from the cycles of their transfers on ``m_axi`` and ``m_axis_grid``. Seeds 1, 2
+and 4 reach 31 of the 52 rows together, seed 3 none besides them, and the
+large build's seed 501 reaches 20. Of the longer seeds of ``make test-full``,
+seed 101, run first in a fresh simulation, passed with 28 rows and none
+besides those of the three seeds. The other seven were not run after the
+draws changed. Two rows are within reach of the draws and reached by none of
+these seeds: RUN_PAIRS ``built`` after BUILD_LIST and LOAD_ATOMS while a built
+list is held, which ``top_build_lists`` reaches. The others need an abort, an
+error or a reset, which the fault rings above reach, or a race of two register
+accesses (``top_regs``), ``RING_TAIL`` written while ``ABORT_BUSY``
+(``top_abort``), run or build registers written while their descriptor waits,
+which firmware must not do (``top_overlap`` and ``top_build_lists``), or a
+list region over the cell table (``top_build_errors``). ``ring_mix.py`` holds
+the generator, whose phases have a hook before every doorbell for cases that
+add faults.
+
 The full 4,096-atom steps run as the cases named ``full_box`` of ``top_step``,
 ``top_step_large``, ``top_triclinic_step``, ``top_triclinic_large``,
 ``top_halo_decomp``, ``top_halo_decomp_large``, ``top_build_full``,
@@ -738,7 +842,10 @@ first run the whole box on the block against the model. The group cases run
 the 4,096-atom water box without ``groups``, then with the solute groups and
 with random groups on each build at the same memory timing, and require
 equal results, counters and cycles, 85% utilization and the float64 group
-accuracy. ``make test`` skips
+accuracy. The eight longer seeds of ``top_mix`` run there too, as its case
+``mix_full_box``, with its seed 3 (``full_box_mix_seed_3``), the four full
+fault plans of ``top_mix_faults`` and the fault ring of
+``top_mix_faults_large`` (``full_box_faults_large``). ``make test`` skips
 these cases and runs reduced boxes of 768 atoms (orthorhombic) and 820 atoms
 (skewed), so that the per-landing run stays short.
 
@@ -1281,6 +1388,11 @@ with the new lines and were followed. The formatter realigned the line of M21
 when the group read-out was added, leaving the statement unchanged, so the
 row was moved to its new line with its old and new text realigned in the
 same way. No row was dropped at this draw.
+Rows M58 and M59 were drawn for the fix of the engine's totals clear after a
+STORE_GROUPS (Design Review, DR-V1) from the lines changed by that fix, with
+``--control 5 --datapath 0`` and the default seed. The fix changed two lines
+that the draw can pick, both in the engine's job sequencer, so the draw
+returned two rows. M11 and M54 moved with the new lines and were followed.
 
 A run that a checker assertion stops leaves no results file. Such a run counts
 as a kill when its log shows a test case running and failing, and as no build
@@ -1294,7 +1406,7 @@ filter that ``make test-one TESTCASE=`` sets, and runs the whole module as
 before only if that case passes. A row without a case, such as a newly drawn
 one, runs its whole module. The verdict rule is unchanged.
 
-The table holds 54 rows, 27 in control and 27 in datapath units. The
+The table holds 56 rows, 29 in control and 27 in datapath units. The
 following table lists them.
 
 .. csv-table:: Mutant table (deliberate test bugs)
@@ -1448,6 +1560,12 @@ table gives, and 429 s and 580 s in the present one. ``make mutants JOBS=2``
 then passed all 54 rows in 652 s of wall time on the same machine, and its
 jobs took 1,169 s of processor time, 503 s of them in the M24 proof and 150 s
 in the 44 test runs.
+
+After the fix of DR-V1, M58 and M59 were run alone with ``make
+mutants-test-M58`` and ``make mutants-test-M59``. Both were killed in
+``desc_engine`` test_step by the engine checker's ``a_reduce_clear_cause``.
+The moved rows M11 and M54 were run again in the same way and were killed.
+``make mutants`` as a whole was not run again.
 
 
 6. Coverage

@@ -25,6 +25,24 @@ module vmd_pipe_delay_chk #(
     else if (filled < STAGES) filled <= filled + 1;
   end
 
+  // Input history as a ring of STAGES entries, so that one entry is written
+  // a cycle. The entry at the write slot holds the input of STAGES cycles ago.
+  logic [WIDTH-1:0] history[STAGES];
+  int               slot;
+  always @(posedge clk) begin
+    history[slot] <= in_data;
+    slot <= slot == STAGES - 1 ? 0 : slot + 1;
+  end
+
+  // Operands of the properties, one bit each, which the simulator samples
+  // far faster than the wide values
+  logic out_zero;
+  logic history_due;
+  logic history_match;
+  assign out_zero      = out_data == '0;
+  assign history_due   = filled >= STAGES && !$isunknown(history[slot]);
+  assign history_match = out_data == history[slot];
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -37,16 +55,12 @@ module vmd_pipe_delay_chk #(
   // A reset line clears on reset, and the first outputs after it are zero.
   if (RESET != 0) begin : g_reset
     a_reset_clear :
-    assert property (!rst_n |=> out_data == '0);
+    assert property (!rst_n |=> out_zero);
     a_fill :
-    assert property (disable iff (!rst_n) filled < STAGES |-> out_data == '0);
+    assert property (disable iff (!rst_n) filled < STAGES |-> out_zero);
   end
 
   a_history :
-  assert property (disable iff (line_reset) filled >= STAGES && !$isunknown(
-      $past(in_data, STAGES)
-  ) |-> out_data == $past(
-      in_data, STAGES
-  ));
+  assert property (disable iff (line_reset) history_due |-> history_match);
 
 endmodule

@@ -54,34 +54,48 @@ module vmd_kernel_lane_chk #(
   logic [SEG_W-1:0] shadow[logic [SEL_W+SEG_IDX_W-1:0]];
   always @(posedge clk) if (wr_en === 1'b1) shadow[wr_addr] = wr_data;
 
-  // A lane that does not look up returns zero cubics.
-  logic [OUT_W-1:0] expect_q[LANE_LAT];
-  logic             known_q [LANE_LAT];
+  // Expected results as a ring of LANE_LAT entries, one written a cycle. The
+  // entry at the write slot is the one due now. A lane that does not look up
+  // returns zero cubics, which a zero word also gives.
+  logic [OUT_W-1:0] expect_ring[LANE_LAT];
+  logic             known_ring [LANE_LAT];
+  int               slot;
   always @(posedge clk) begin
     logic [SEL_W+SEG_IDX_W-1:0] addr;
     logic [          SEG_W-1:0] word;
     addr = {rd_sel, rd_seg};
     word = '0;
-    known_q[0] <= !$isunknown({rd_en, rd_frac});
+    known_ring[slot]  <= !$isunknown({rd_en, rd_frac});
+    expect_ring[slot] <= '0;
     if (rd_en === 1'b1) begin
       if (!$isunknown(addr) && shadow.exists(addr)) word = shadow[addr];
-      else known_q[0] <= 1'b0;
-    end
-    expect_q[0] <= {cubic(word[CUBIC_W+:CUBIC_W], rd_frac), cubic(word[0+:CUBIC_W], rd_frac)};
-    for (int k = 1; k < LANE_LAT; k++) begin
-      expect_q[k] <= expect_q[k-1];
-      known_q[k]  <= known_q[k-1] && rst_n;
+      else known_ring[slot] <= 1'b0;
+      expect_ring[slot] <= {
+        cubic(word[CUBIC_W+:CUBIC_W], rd_frac), cubic(word[0+:CUBIC_W], rd_frac)
+      };
     end
     // Lookups in flight at a reset are dropped by the pipeline.
-    if (!rst_n) known_q[0] <= 1'b0;
+    if (!rst_n) known_ring[slot] <= 1'b0;
+    slot <= slot == LANE_LAT - 1 ? 0 : slot + 1;
   end
 
-  // Cycles since reset
+  // Cycles since reset, and since the reset was last other than high. A
+  // lookup is dropped by every reset cycle that it meets in flight.
   int age;
+  int held;
   always @(posedge clk) begin
     if (!rst_n) age <= 0;
     else if (age < LANE_LAT) age <= age + 1;
+    if (rst_n !== 1'b1) held <= 0;
+    else if (held < LANE_LAT) held <= held + 1;
   end
+
+  // Operands of the properties, one bit each, which the simulator samples
+  // far faster than the wide values
+  logic result_due;
+  logic result_match;
+  assign result_due   = age >= LANE_LAT && held >= LANE_LAT - 1 && known_ring[slot] === 1'b1;
+  assign result_match = {energy_shift, energy_h, force_shift, force_h} == expect_ring[slot];
 
   default clocking cb @(posedge clk);
   endclocking
@@ -91,7 +105,6 @@ module vmd_kernel_lane_chk #(
   a_no_collision :
   assert property (!(wr_en === 1'b1 && rd_en === 1'b1));
   a_result :
-  assert property (disable iff (!rst_n) age >= LANE_LAT && known_q[LANE_LAT-1] === 1'b1 |->
-                   {energy_shift, energy_h, force_shift, force_h} == expect_q[LANE_LAT-1]);
+  assert property (disable iff (!rst_n) result_due |-> result_match);
 
 endmodule

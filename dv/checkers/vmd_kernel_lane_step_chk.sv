@@ -37,15 +37,17 @@ module vmd_kernel_lane_step_chk #(
     return sum[HORNER_W-1:0];
   endfunction
 
-  logic [HORNER_W-1:0] expect_q[STEP_LAT];
-  logic                known_q [STEP_LAT];
+  // Expected results as a ring of STEP_LAT entries, one written a cycle. The
+  // entry at the write slot is the one due now.
+  logic [HORNER_W-1:0] expect_ring[STEP_LAT];
+  logic                known_ring [STEP_LAT];
+  logic [BUNDLE_W-1:0] bundle_ring[STEP_LAT];
+  int                  slot;
   always @(posedge clk) begin
-    expect_q[0] <= step(h_in, coef, frac);
-    known_q[0]  <= !$isunknown({h_in, coef, frac});
-    for (int k = 1; k < STEP_LAT; k++) begin
-      expect_q[k] <= expect_q[k-1];
-      known_q[k]  <= known_q[k-1];
-    end
+    expect_ring[slot] <= step(h_in, coef, frac);
+    known_ring[slot] <= !$isunknown({h_in, coef, frac});
+    bundle_ring[slot] <= bundle_in;
+    slot <= slot == STEP_LAT - 1 ? 0 : slot + 1;
   end
 
   // Cycles since reset
@@ -55,18 +57,23 @@ module vmd_kernel_lane_step_chk #(
     else if (age < STEP_LAT) age <= age + 1;
   end
 
+  // Operands of the properties, one bit each, which the simulator samples
+  // far faster than the wide values
+  logic step_due;
+  logic step_match;
+  logic bundle_due;
+  logic bundle_match;
+  assign step_due     = age >= STEP_LAT && known_ring[slot] === 1'b1;
+  assign step_match   = h_out == expect_ring[slot];
+  assign bundle_due   = age >= STEP_LAT && !$isunknown(bundle_ring[slot]);
+  assign bundle_match = bundle_out == bundle_ring[slot];
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_step :
-  assert property (age >= STEP_LAT && known_q[STEP_LAT-1] === 1'b1 |-> h_out == expect_q[STEP_LAT-1]);
+  default disable iff (!rst_n); a_step :
+  assert property (step_due |-> step_match);
   a_bundle :
-  assert property (age >= STEP_LAT && !$isunknown(
-      $past(bundle_in, STEP_LAT)
-  ) |-> bundle_out == $past(
-      bundle_in, STEP_LAT
-  ));
+  assert property (bundle_due |-> bundle_match);
 
 endmodule

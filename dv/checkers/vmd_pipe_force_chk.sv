@@ -52,18 +52,19 @@ module vmd_pipe_force_chk (
     end
   end
 
-  logic [3*M_W+5:0] expect_q[FORCE_LAT];
-  logic             known_q [FORCE_LAT];
+  // Expected outputs as a ring of FORCE_LAT entries, one written a cycle. The
+  // entry at the write slot is the one due now.
+  logic [3*M_W+5:0] expect_ring[FORCE_LAT];
+  logic             known_ring [FORCE_LAT];
+  int               slot;
   always @(posedge clk) begin
-    expect_q[0] <= {mag_model, sat_model, neg_model};
+    expect_ring[slot] <= {mag_model, sat_model, neg_model};
     // The inverted scalar disagrees with the scalar only before the first
     // clock of a random start. The lane sum checker asserts it otherwise.
-    known_q[0]  <= !$isunknown({scalar, scalar_ones, scalar_saturated, distance, sign}) &&
-        scalar_ones == (scalar[SCALAR_W-2:0] ^ {(SCALAR_W - 1) {scalar[SCALAR_W-1]}});
-    for (int k = 1; k < FORCE_LAT; k++) begin
-      expect_q[k] <= expect_q[k-1];
-      known_q[k]  <= known_q[k-1];
-    end
+    known_ring[slot] <= !$isunknown(
+        {scalar, scalar_ones, scalar_saturated, distance, sign}
+    ) && scalar_ones == (scalar[SCALAR_W-2:0] ^ {(SCALAR_W - 1) {scalar[SCALAR_W-1]}});
+    slot <= slot == FORCE_LAT - 1 ? 0 : slot + 1;
   end
 
   // Force on j is -F, F = -magnitude when negative
@@ -76,6 +77,19 @@ module vmd_pipe_force_chk (
     end
   end
 
+  // Forces on j and whether their inputs were known, as a ring of the
+  // cycles from the magnitudes to the output
+  localparam int J_DELAY = JOUT_LAT - FORCE_LAT;
+
+  logic [3*FORCE_W-1:0] j_ring      [J_DELAY];
+  logic                 j_known_ring[J_DELAY];
+  int                   j_slot;
+  always @(posedge clk) begin
+    j_ring[j_slot]       <= j_model;
+    j_known_ring[j_slot] <= !$isunknown({magnitude, negative});
+    j_slot               <= j_slot == J_DELAY - 1 ? 0 : j_slot + 1;
+  end
+
   // Cycles since reset
   int age;
   always @(posedge clk) begin
@@ -83,19 +97,23 @@ module vmd_pipe_force_chk (
     else if (age < JOUT_LAT) age <= age + 1;
   end
 
+  // Operands of the properties, one bit each, which the simulator samples
+  // far faster than the wide values
+  logic force_due;
+  logic force_match;
+  logic j_due;
+  logic j_match;
+  assign force_due   = age >= FORCE_LAT && known_ring[slot] === 1'b1;
+  assign force_match = {magnitude, saturated, negative} == expect_ring[slot];
+  assign j_due       = age >= JOUT_LAT && j_known_ring[j_slot];
+  assign j_match     = j_force == j_ring[j_slot];
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_force :
-  assert property (age >= FORCE_LAT && known_q[FORCE_LAT-1] === 1'b1 |->
-                   {magnitude, saturated, negative} == expect_q[FORCE_LAT-1]);
+  default disable iff (!rst_n); a_force :
+  assert property (force_due |-> force_match);
   a_j_force :
-  assert property (age >= JOUT_LAT && !$isunknown(
-      $past({magnitude, negative}, JOUT_LAT - FORCE_LAT)
-  ) |-> j_force == $past(
-      j_model, JOUT_LAT - FORCE_LAT
-  ));
+  assert property (j_due |-> j_match);
 
 endmodule

@@ -148,21 +148,19 @@ module vmd_pipe_geom_chk (
     index_valid = top >= 14 && top <= 32 && floor2 >= (33'd1 << (top - 8)) && q != 0;
   end
 
-  logic [ GEOM_W-1:0] geom_q [GEOM_LAT];
-  logic [INDEX_W-1:0] index_q[GEOM_LAT];
-  logic               valid_q[GEOM_LAT];
-  logic               known_q[GEOM_LAT];
+  // Expected outputs as a ring of GEOM_LAT entries, one written a cycle. The
+  // entry at the write slot is the one due now.
+  logic [ GEOM_W-1:0] geom_ring [GEOM_LAT];
+  logic [INDEX_W-1:0] index_ring[GEOM_LAT];
+  logic               valid_ring[GEOM_LAT];
+  logic               known_ring[GEOM_LAT];
+  int                 slot;
   always @(posedge clk) begin
-    geom_q[0]  <= geom_model;
-    index_q[0] <= index_model;
-    valid_q[0] <= index_valid;
-    known_q[0] <= !$isunknown({pos_i, pos_j, box, tilt, cutoff2, floor2, top});
-    for (int k = 1; k < GEOM_LAT; k++) begin
-      geom_q[k]  <= geom_q[k-1];
-      index_q[k] <= index_q[k-1];
-      valid_q[k] <= valid_q[k-1];
-      known_q[k] <= known_q[k-1];
-    end
+    geom_ring[slot] <= geom_model;
+    index_ring[slot] <= index_model;
+    valid_ring[slot] <= index_valid;
+    known_ring[slot] <= !$isunknown({pos_i, pos_j, box, tilt, cutoff2, floor2, top});
+    slot <= slot == GEOM_LAT - 1 ? 0 : slot + 1;
   end
 
   // Cycles since reset
@@ -172,25 +170,36 @@ module vmd_pipe_geom_chk (
     else if (age < GEOM_LAT) age <= age + 1;
   end
 
+  // Operands of the properties, one bit each, which the simulator samples
+  // far faster than the wide values
   logic               ready;
   logic [INDEX_W-1:0] index_expect;
-  assign ready        = age >= GEOM_LAT && known_q[GEOM_LAT-1] === 1'b1;
-  assign index_expect = index_q[GEOM_LAT-1];
+  logic               clamp_due;
+  logic               index_due;
+  logic               distance_match;
+  logic               cutoff_match;
+  logic               clamp_match;
+  logic               index_match;
+  assign ready          = age >= GEOM_LAT && known_ring[slot] === 1'b1;
+  assign index_expect   = index_ring[slot];
+  assign clamp_due      = ready && valid_ring[slot];
+  assign index_due      = clamp_due && index_expect[INDEX_W-1];
+  assign distance_match = {distance, sign} == geom_ring[slot];
+  assign cutoff_match   = in_cutoff == index_expect[INDEX_W-1];
+  assign clamp_match    = clamp == index_expect[INDEX_W-2];
+  assign index_match    = {seg, frac} == index_expect[SEG_IDX_W+HORNER_T_W-1:0];
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_distance :
-  assert property (ready |-> {distance, sign} == geom_q[GEOM_LAT-1]);
+  default disable iff (!rst_n); a_distance :
+  assert property (ready |-> distance_match);
   a_cutoff :
-  assert property (ready |-> in_cutoff == index_expect[INDEX_W-1]);
+  assert property (ready |-> cutoff_match);
   a_clamp :
-  assert property (ready && valid_q[GEOM_LAT-1] |-> clamp == index_expect[INDEX_W-2]);
+  assert property (clamp_due |-> clamp_match);
   a_index :
-  assert property (ready && valid_q[GEOM_LAT-1] && index_expect[INDEX_W-1] |->
-                   {seg, frac} == index_expect[SEG_IDX_W+HORNER_T_W-1:0]);
+  assert property (index_due |-> index_match);
 
   // Shifts in each direction, and both axes at once
   logic inputs_known;

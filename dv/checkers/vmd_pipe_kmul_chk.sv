@@ -41,15 +41,15 @@ module vmd_pipe_kmul_chk #(
     return {1'b0, full[OUT_W-1:0]};
   endfunction
 
-  logic [OUT_W:0] expect_q[KMUL_LAT];
-  logic           known_q [KMUL_LAT];
+  // Expected products as a ring of KMUL_LAT entries, one written a cycle. The
+  // entry at the write slot is the one due now.
+  logic [OUT_W:0] expect_ring[KMUL_LAT];
+  logic           known_ring [KMUL_LAT];
+  int             slot;
   always @(posedge clk) begin
-    expect_q[0] <= model(value, coef, shift);
-    known_q[0]  <= !$isunknown({value, coef, shift});
-    for (int k = 1; k < KMUL_LAT; k++) begin
-      expect_q[k] <= expect_q[k-1];
-      known_q[k]  <= known_q[k-1];
-    end
+    expect_ring[slot] <= model(value, coef, shift);
+    known_ring[slot] <= !$isunknown({value, coef, shift});
+    slot <= slot == KMUL_LAT - 1 ? 0 : slot + 1;
   end
 
   // Cycles since reset
@@ -59,14 +59,18 @@ module vmd_pipe_kmul_chk #(
     else if (age < KMUL_LAT) age <= age + 1;
   end
 
+  // Operands of the properties, one bit each, which the simulator samples
+  // far faster than the wide values
+  logic product_due;
+  logic product_match;
+  assign product_due   = age >= KMUL_LAT && known_ring[slot] === 1'b1;
+  assign product_match = {saturated, product} == expect_ring[slot];
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_product :
-  assert property (age >= KMUL_LAT && known_q[KMUL_LAT-1] === 1'b1 |->
-                   {saturated, product} == expect_q[KMUL_LAT-1]);
+  default disable iff (!rst_n); a_product :
+  assert property (product_due |-> product_match);
 
   if (OUT_W < 64) begin : g_limit
     c_saturated :

@@ -44,15 +44,15 @@ module vmd_pipe_virial_chk (
     end
   end
 
-  logic [VIRIAL_N*V_W+VIRIAL_N-1:0] expect_q[VIRIAL_LAT];
-  logic                             known_q [VIRIAL_LAT];
+  // Expected products as a ring of VIRIAL_LAT entries, one written a cycle.
+  // The entry at the write slot is the one due now.
+  logic [VIRIAL_N*V_W+VIRIAL_N-1:0] expect_ring[VIRIAL_LAT];
+  logic                             known_ring [VIRIAL_LAT];
+  int                               slot;
   always @(posedge clk) begin
-    expect_q[0] <= {value_model, neg_model};
-    known_q[0]  <= !$isunknown({distance, magnitude, sign, negative});
-    for (int k = 1; k < VIRIAL_LAT; k++) begin
-      expect_q[k] <= expect_q[k-1];
-      known_q[k]  <= known_q[k-1];
-    end
+    expect_ring[slot] <= {value_model, neg_model};
+    known_ring[slot] <= !$isunknown({distance, magnitude, sign, negative});
+    slot <= slot == VIRIAL_LAT - 1 ? 0 : slot + 1;
   end
 
   // Cycles since reset
@@ -62,13 +62,17 @@ module vmd_pipe_virial_chk (
     else if (age < VIRIAL_LAT) age <= age + 1;
   end
 
+  // Operands of the properties, one bit each, which the simulator samples
+  // far faster than the wide values
+  logic virial_due;
+  logic virial_match;
+  assign virial_due   = age >= VIRIAL_LAT && known_ring[slot] === 1'b1;
+  assign virial_match = {value, value_neg} == expect_ring[slot];
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_virial :
-  assert property (age >= VIRIAL_LAT && known_q[VIRIAL_LAT-1] === 1'b1 |->
-                   {value, value_neg} == expect_q[VIRIAL_LAT-1]);
+  default disable iff (!rst_n); a_virial :
+  assert property (virial_due |-> virial_match);
 
 endmodule

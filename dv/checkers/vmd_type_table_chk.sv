@@ -37,9 +37,12 @@ module vmd_type_table_chk (
   logic [TYPE_ENTRY_W-1:0] shadow[int];
   always @(posedge clk) if (wr_en === 1'b1) shadow[int'(wr_index)] = wr_data;
 
-  // A pair with its larger type not loaded, or no lookup, gives zero.
-  logic [TYPE_ENTRY_W-1:0] expect_q[TYPE_LAT];
-  logic                    known_q [TYPE_LAT];
+  // Expected entries as a ring of TYPE_LAT entries, one written a cycle. The
+  // entry at the write slot is the one due now. A pair with its larger type
+  // not loaded, or no lookup, gives zero.
+  logic [TYPE_ENTRY_W-1:0] expect_ring[TYPE_LAT];
+  logic                    known_ring [TYPE_LAT];
+  int                      slot;
   always @(posedge clk) begin
     int low;
     int high;
@@ -47,29 +50,37 @@ module vmd_type_table_chk (
     low   = int'(type_a < type_b ? type_a : type_b);
     high  = int'(type_a < type_b ? type_b : type_a);
     index = high * (high + 1) / 2 + low;
-    expect_q[0] <= '0;
-    known_q[0]  <= !$isunknown(rd_en);
+    expect_ring[slot] <= '0;
+    known_ring[slot]  <= !$isunknown(rd_en);
     if (rd_en === 1'b1) begin
-      if ($isunknown({type_a, type_b, ntypes})) known_q[0] <= 1'b0;
+      if ($isunknown({type_a, type_b, ntypes})) known_ring[slot] <= 1'b0;
       else if (high < int'(ntypes)) begin
-        if (shadow.exists(index)) expect_q[0] <= shadow[index];
-        else known_q[0] <= 1'b0;
+        if (shadow.exists(index)) expect_ring[slot] <= shadow[index];
+        else known_ring[slot] <= 1'b0;
       end
     end
-    for (int k = 1; k < TYPE_LAT; k++) begin
-      expect_q[k] <= expect_q[k-1];
-      known_q[k]  <= known_q[k-1] && rst_n;
-    end
     // Lookups in flight at a reset are dropped by the pipeline.
-    if (!rst_n) known_q[0] <= 1'b0;
+    if (!rst_n) known_ring[slot] <= 1'b0;
+    slot <= slot == TYPE_LAT - 1 ? 0 : slot + 1;
   end
 
-  // Cycles since reset
+  // Cycles since reset, and since the reset was last other than high. A
+  // lookup is dropped by every reset cycle that it meets in flight.
   int age;
+  int held;
   always @(posedge clk) begin
     if (!rst_n) age <= 0;
     else if (age < TYPE_LAT) age <= age + 1;
+    if (rst_n !== 1'b1) held <= 0;
+    else if (held < TYPE_LAT) held <= held + 1;
   end
+
+  // Operands of the properties, one bit each, which the simulator samples
+  // far faster than the wide values
+  logic entry_due;
+  logic entry_match;
+  assign entry_due   = age >= TYPE_LAT && held >= TYPE_LAT - 1 && known_ring[slot] === 1'b1;
+  assign entry_match = {c12, c6} == expect_ring[slot];
 
   default clocking cb @(posedge clk);
   endclocking
@@ -81,7 +92,6 @@ module vmd_type_table_chk (
   a_no_collision :
   assert property (!(wr_en === 1'b1 && ram_read === 1'b1));
   a_entry :
-  assert property (disable iff (!rst_n) age >= TYPE_LAT && known_q[TYPE_LAT-1] === 1'b1 |->
-                   {c12, c6} == expect_q[TYPE_LAT-1]);
+  assert property (disable iff (!rst_n) entry_due |-> entry_match);
 
 endmodule

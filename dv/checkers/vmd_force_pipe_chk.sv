@@ -187,6 +187,62 @@ module vmd_force_pipe_chk #(
     lane_ctl_geom[CMAP_ELEC_ON], lane_ctl_geom[CMAP_REP_ON], lane_ctl_geom[CMAP_DISP_ON]
   };
 
+  // ==========================================================================
+  // Histories
+  // ==========================================================================
+  // Each history is a ring with one entry written a cycle, so that the entry
+  // at its write slot is as many cycles old as the ring is long.
+  localparam int ADD_DELAY = GROUP_ADD - 1;
+
+  logic                   pair_ring  [        LAT];
+  logic                   end_ring   [        LAT];
+  logic [GROUP_PAIRS-1:0] add_ring   [  ADD_DELAY];
+  logic [   ENERGY_W-1:0] split_ring [SPLIT_DELAY];
+  logic [            2:0] lane_ring  [ LANE_DELAY];
+  int                     entry_slot;
+  int                     add_slot;
+  int                     split_slot;
+  int                     lane_slot;
+
+  always @(posedge clk) begin
+    pair_ring[entry_slot]  <= entry_pair;
+    end_ring[entry_slot]   <= entry_end;
+    add_ring[add_slot]     <= expect_add;
+    split_ring[split_slot] <= split_sum;
+    lane_ring[lane_slot]   <= lane_used;
+    entry_slot             <= entry_slot == LAT - 1 ? 0 : entry_slot + 1;
+    add_slot               <= add_slot == ADD_DELAY - 1 ? 0 : add_slot + 1;
+    split_slot             <= split_slot == SPLIT_DELAY - 1 ? 0 : split_slot + 1;
+    lane_slot              <= lane_slot == LANE_DELAY - 1 ? 0 : lane_slot + 1;
+  end
+
+  // Operands of the properties, one bit each, which the simulator samples
+  // far faster than the wide values
+  logic meta_known;
+  logic j_latency_match;
+  logic itot_latency_match;
+  logic j_con_known;
+  logic itot_con_known;
+  logic sums_known;
+  logic sums_zero;
+  logic sat_flag_match;
+  logic sat_all_axes;
+  logic group_add_match;
+  logic group_split_match;
+  logic group_value_known;
+  assign meta_known         = !$isunknown(issue_meta);
+  assign j_latency_match    = j_valid == pair_ring[entry_slot];
+  assign itot_latency_match = itot_push == end_ring[entry_slot];
+  assign j_con_known        = !$isunknown(j_con);
+  assign itot_con_known     = !$isunknown(itot_con);
+  assign sums_known         = !$isunknown({part_energy, part_virial});
+  assign sums_zero          = part_energy == '0 && part_virial == '0;
+  assign sat_flag_match     = flag_sat == (|j_con[CON_FLAGS_LSB+:FLAGS_W]);
+  assign sat_all_axes       = &j_con[CON_FLAGS_LSB+:FLAGS_W];
+  assign group_add_match    = group_add == add_ring[add_slot];
+  assign group_split_match  = split_ring[split_slot] == energy;
+  assign group_value_known  = !$isunknown(group_value);
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -205,7 +261,7 @@ module vmd_force_pipe_chk #(
   a_issue_valid_known :
   assert property (!$isunknown(issue_valid));
   a_issue_meta_known :
-  assert property (issue_valid |-> !$isunknown(issue_meta));
+  assert property (issue_valid |-> meta_known);
 
   // Loads only into an empty pipeline
   a_load_when_empty :
@@ -213,7 +269,7 @@ module vmd_force_pipe_chk #(
 
   // Fixed latency: one j contribution for every pair, none for other entries
   a_j_latency :
-  assert property (since_reset >= LAT |-> j_valid == $past(entry_pair, LAT));
+  assert property (since_reset >= LAT |-> j_latency_match);
   a_j_after_reset :
   assert property (since_reset < LAT |-> !j_valid);
   a_j_atom :
@@ -223,7 +279,7 @@ module vmd_force_pipe_chk #(
 
   // One i total for every list end or bubble, pushed with the last stage
   a_itot_latency :
-  assert property (since_reset >= LAT |-> itot_push == $past(entry_end, LAT));
+  assert property (since_reset >= LAT |-> itot_latency_match);
   a_itot_after_reset :
   assert property (since_reset < LAT |-> !itot_push);
   a_itot_no_overflow :
@@ -239,19 +295,19 @@ module vmd_force_pipe_chk #(
   a_control_known :
   assert property (!$isunknown({j_valid, itot_valid, flag_clamp, flag_sat}));
   a_j_known :
-  assert property (j_valid |-> !$isunknown(j_con));
+  assert property (j_valid |-> j_con_known);
   a_itot_known :
-  assert property (itot_valid |-> !$isunknown(itot_con));
+  assert property (itot_valid |-> itot_con_known);
   a_sums_known :
-  assert property (!$isunknown({part_energy, part_virial}));
+  assert property (sums_known);
 
   // Flags belong to a pair, and a saturated pair flags every axis
   a_flags_with_pair :
   assert property (flag_clamp || flag_sat |-> j_valid);
   a_sat_flag :
-  assert property (j_valid |-> flag_sat == (|j_con[CON_FLAGS_LSB+:FLAGS_W]));
+  assert property (j_valid |-> sat_flag_match);
   a_sat_all_axes :
-  assert property (j_valid && flag_sat |-> &j_con[CON_FLAGS_LSB+:FLAGS_W]);
+  assert property (j_valid && flag_sat |-> sat_all_axes);
 
   // Partial sums settle once the pipeline is empty and clear to zero
   a_sums_settled :
@@ -261,12 +317,12 @@ module vmd_force_pipe_chk #(
       part_virial
   ));
   a_sums_clear :
-  assert property (part_clear && since_issue >= LAT + 4 |=> part_energy == '0 && part_virial == '0);
+  assert property (part_clear && since_issue >= LAT + 4 |=> sums_zero);
 
   // Every pair with groups adds once into the one-hot group pair of its two
   // groups, and nothing else adds
   a_group_add :
-  assert property (since_reset >= GROUP_ADD |-> group_add == $past(expect_add, GROUP_ADD - 1));
+  assert property (since_reset >= GROUP_ADD |-> group_add_match);
   a_group_add_after_reset :
   assert property (since_reset < GROUP_ADD |-> group_add == '0);
   a_group_one_pair :
@@ -275,22 +331,23 @@ module vmd_force_pipe_chk #(
   // The two addends of every pair add up to the energy that the potential
   // energy sum receives, whatever the energy flag
   a_group_split :
-  assert property (since_reset >= ENERGY_OUT && energy_pair |-> $past(
-      split_sum, SPLIT_DELAY
-  ) == energy);
+  assert property (since_reset >= ENERGY_OUT && energy_pair |-> group_split_match);
 
   // A lane that is off, and every lane of a pair outside the cutoff or of an
   // entry that is no pair, gives zero energy
   for (genvar lane = 0; lane < 3; lane++) begin : g_lane_zero
+    logic lane_off;
+    logic lane_zero;
+    assign lane_off  = since_reset >= KMUL_OUT && !lane_ring[lane_slot][lane];
+    assign lane_zero = lane_energy[lane*ENERGY_W+:ENERGY_W] == '0;
+
     a_lane_zero :
-    assert property (since_reset >= KMUL_OUT && !$past(
-        lane_used[lane], LANE_DELAY
-    ) |-> lane_energy[lane*ENERGY_W+:ENERGY_W] == '0);
+    assert property (lane_off |-> lane_zero);
   end
 
   // Group read port
   a_group_value_known :
-  assert property (!$isunknown(group_value));
+  assert property (group_value_known);
   a_group_controls_known :
   assert property (!$isunknown({group_sel, group_rd_clear, group_clear}));
 

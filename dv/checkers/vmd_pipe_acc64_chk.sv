@@ -39,18 +39,31 @@ module vmd_pipe_acc64_chk (
   logic [ENERGY_W-1:0] resolved;
   assign resolved = sum + {high_op, {S{1'b0}}} + {{(S - 1) {1'b0}}, carry, {S{1'b0}}};
 
+  // Operands of the properties, one bit each, which the simulator samples
+  // far faster than the wide values
+  logic cleared;
+  logic input_known;
+  logic quiet;
+  logic sum_match;
+  logic settled_match;
+  assign cleared       = sum == '0 && high_op == '0 && !carry;
+  assign input_known   = !$isunknown({add_neg, add_value});
+  assign quiet         = !add && !clear;
+  assign sum_match     = resolved == model;
+  assign settled_match = sum == model;
+
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n); a_reset_clear :
-  assert property (@(posedge clk) !rst_n |=> sum == '0 && high_op == '0 && !carry);
+  assert property (@(posedge clk) !rst_n |=> cleared);
   a_control_known :
   assert property (!$isunknown({clear, add}));
   a_input_known :
-  assert property (add |-> !$isunknown({add_neg, add_value}));
+  assert property (add |-> input_known);
   a_sum :
-  assert property (resolved == model);
+  assert property (sum_match);
   a_settled :
-  assert property (!add && !clear ##1 !add && !clear |-> sum == model);
+  assert property (quiet ##1 quiet |-> settled_match);
 
 endmodule

@@ -115,9 +115,34 @@ module vmd_pipe_groups_chk #(
     end
   end
 
-  // Held value of the selected sum
+  // Held value of the selected sum, and the one of the cycle before
   logic [SUM_W-1:0] selected;
+  logic [SUM_W-1:0] selected_q;
   assign selected = int'(group_sel) < GROUP_SUMS ? held[group_sel] : '0;
+  always_ff @(posedge clk) selected_q <= selected;
+
+  // Operands of the properties, one bit each, which the simulator samples
+  // far faster than the wide values
+  logic sums_zero;
+  logic value_zero;
+  logic addends_known;
+  logic high_known;
+  logic total_lj_match;
+  logic total_coulomb_match;
+  logic read_match;
+  logic value_known;
+  logic selected_held;
+  logic sums_held;
+  assign sums_zero           = sums == '0 && carry == '0 && high_pair == '0;
+  assign value_zero          = group_value == '0;
+  assign addends_known       = !$isunknown({lj_low, coulomb_low});
+  assign high_known          = !$isunknown({lj_high, coulomb_high});
+  assign total_lj_match      = held_sum[0] == total[0];
+  assign total_coulomb_match = held_sum[1] == total[1];
+  assign read_match          = group_value == selected_q;
+  assign value_known         = !$isunknown(group_value);
+  assign selected_held       = selected != '0;
+  assign sums_held           = sums != '0;
 
   // ==========================================================================
   // Properties
@@ -127,9 +152,9 @@ module vmd_pipe_groups_chk #(
 
   // Reset
   a_reset_sums :
-  assert property (@(posedge clk) !rst_n |=> sums == '0 && carry == '0 && high_pair == '0);
+  assert property (@(posedge clk) !rst_n |=> sums_zero);
   a_reset_value :
-  assert property (@(posedge clk) !rst_n |=> group_value == '0);
+  assert property (@(posedge clk) !rst_n |=> value_zero);
 
   default disable iff (!rst_n);
 
@@ -137,9 +162,9 @@ module vmd_pipe_groups_chk #(
   a_control_known :
   assert property (!$isunknown({add_pair, group_sel, group_rd_clear, group_clear}));
   a_addends_known :
-  assert property (|add_pair |-> !$isunknown({lj_low, coulomb_low}));
+  assert property (|add_pair |-> addends_known);
   a_high_known :
-  assert property (|add_q |-> !$isunknown({lj_high, coulomb_high}));
+  assert property (|add_q |-> high_known);
   a_one_pair :
   assert property ($onehot0(add_pair));
   a_sel_range :
@@ -156,15 +181,15 @@ module vmd_pipe_groups_chk #(
   a_sums :
   assert property (sums_match);
   a_total_lj :
-  assert property (held_sum[0] == total[0]);
+  assert property (total_lj_match);
   a_total_coulomb :
-  assert property (held_sum[1] == total[1]);
+  assert property (total_coulomb_match);
 
   // Read port
   a_read :
-  assert property (age >= 1 |=> group_value == $past(selected));
+  assert property (age >= 1 |=> read_match);
   a_value_known :
-  assert property (!$isunknown(group_value));
+  assert property (value_known);
 
   // Coverage
   c_same_pair_twice :
@@ -172,9 +197,9 @@ module vmd_pipe_groups_chk #(
   c_carry :
   cover property (|carry);
   c_read_clear :
-  cover property (group_rd_clear && selected != '0);
+  cover property (group_rd_clear && selected_held);
   c_clear_all :
-  cover property (group_clear && sums != '0);
+  cover property (group_clear && sums_held);
   c_every_pair :
   cover property (add_pair == GROUP_PAIRS'(1) << (GROUP_PAIRS - 1));
 

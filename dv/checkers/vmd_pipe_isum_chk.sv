@@ -82,6 +82,13 @@ module vmd_pipe_isum_chk (
     end
   end
 
+  // Operands of the properties, one bit each, which the simulator samples
+  // far faster than the wide values
+  logic input_known;
+  logic push_match;
+  assign input_known = !$isunknown({magnitude, negative, saturated});
+  assign push_match  = push_con == expect_q[ISUM_LAT-1];
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -90,10 +97,10 @@ module vmd_pipe_isum_chk (
   a_tag_known :
   assert property (in_pair || in_end |-> !$isunknown(in_tag));
   a_input_known :
-  assert property (in_pair |-> !$isunknown({magnitude, negative, saturated}));
+  assert property (in_pair |-> input_known);
   a_push :
   assert property (push_valid == push_q[ISUM_LAT-1]);
   a_push_con :
-  assert property (push_valid |-> push_con == expect_q[ISUM_LAT-1]);
+  assert property (push_valid |-> push_match);
 
 endmodule

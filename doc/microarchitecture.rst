@@ -1137,7 +1137,10 @@ again when its last row has been loaded into the copy register.
 
 The beat side places the words of each copy at the fill position of a gather
 register, and a full beat is written into the 16-beat output buffer. The
-copy waits while the buffer is full. At the end of a build the flush writes
+copy waits while the buffer is full. The lanes of a copy at or past its count
+hold whatever the list buffers last held there, unknown after power-up, so
+they enter the gather register as zero and every word of a beat is defined,
+also where the flush sends it with its strobes low. At the end of a build the flush writes
 the partial last beat and marks it, so that it goes out with the strobes of
 its words only.
 

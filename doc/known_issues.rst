@@ -33,7 +33,12 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          0.03 ps, logic that did not change in release 1.5. The spread
                                                          unit alone estimates 8 ps (small) and 17 ps (large,
                                                          ``make synth-<build>-vmd_spread``). The unit layouts have at
-                                                         least 211 ps of setup slack at the slow corner
+                                                         least 211 ps of setup slack at the slow corner. The list
+                                                         builder's beat assembly has since taken the lanes past a copy's
+                                                         count as zero, after which ``make synth-small`` estimated 16 ps
+                                                         and the packer of the large build grew by 30 um2 (0.19%). The
+                                                         engine's one-term change of the totals clear came later, and
+                                                         neither build was synthesized whole after it
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
                                                          it
@@ -141,4 +146,30 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          every datapath register being written only with ``advance``, on
                                                          the flow task, which leaves ``advance`` free, and on the
                                                          simulation tests
+   K48   four reset assertions of the force pipeline     the checkers' module-wide default disable iff (!rst_n) also
+         checkers are held off during reset              applies to a_reset_clear of the accumulator checker,
+                                                         a_reset_sums and a_reset_value of the group sum checker and
+                                                         a_reset_quiet of the pipeline checker, so they check only the
+                                                         first cycle after reset is released and never a cycle inside
+                                                         reset. A short test and planted faults showed it. Their
+                                                         properties are left as they are until each is given its own
+                                                         disable condition and rerun
+   K49   the random rings leave some meeting points of   the mixed rings reach 31 of the 52 rows on the small build and
+         the Interface Specification to directed cases   20 on the large, and the fault rings add the rows of aborts,
+                                                         resets and errors. The rows left need two register accesses in
+                                                         one cycle, a register written while descriptors are in flight,
+                                                         or firmware action that the specification forbids, and the
+                                                         Verification document, section 3.2, names the directed case that
+                                                         reaches each. The large build's mixed seed draws no BUILD_LIST,
+                                                         and resets of a plain run, an import, a STORE_GROUPS and a
+                                                         STORE_FORCES are drawn only in the full-box fault plans
+   K50   the seeds of ``top_random`` depend on the       its cases draw from cocotb's per-test seed, which is the run
+         test's name                                     seed plus a hash of the test name, so a case cannot be replayed
+                                                         under another name and its seed is not the one its comment
+                                                         gives. The mixed and fault rings take the run seed from the
+                                                         environment instead
+   K51   the Interface Specification does not say how    sections 8.6 and 8.8 ask firmware not to write the build
+         firmware sees that a descriptor has been taken  registers or ``SPREAD_GRID`` until the descriptor before has
+                                                         been taken. The random rings wait until ``RING_HEAD`` reaches
+                                                         the tail, and for run registers also for ``RUNS_STARTED``
    ====  ==============================================  ================================================================

@@ -693,6 +693,8 @@ brought together and checked, and the (descriptor, cause) pairs it reached.
 LIST_FORMAT, LIST_FULL and NOT_LOADED) and 12 rows, ``top_mix_faults_decode``
 eight (AXI_READ, BAD_OPCODE, INDEX, LIST_COUNT, LIST_FORMAT, MISALIGNED, RANGE
 and RESERVED) and 20 rows, so the default run reaches all eleven cause codes.
+Each of these cases fails unless its seed has reached the rows and cause
+codes that its module lists, which are those given here.
 ``top_mix_faults_aborts`` reached 24 rows, among them every abort and reset
 row of a build, a spread, an export or import and a run with ``groups``, a
 second abort during an abort and ``RING_TAIL`` written during the reset sweep.
@@ -810,7 +812,11 @@ the rows of the table of meeting points (Interface Specification, section 8.2)
 that its phases reached, from the order of the descriptors handed over and
 from the cycles of their transfers on ``m_axi`` and ``m_axis_grid``. Seeds 1, 2
 and 4 reach 31 of the 52 rows together, seed 3 none besides them, and the
-large build's seed 501 reaches 20. Of the longer seeds of ``make test-full``,
+large build's seed 501 reaches 20. These rows are cover points of the
+tests: the last case of ``top_mix``, meeting_points_of_the_seeds, fails
+unless seeds 1, 2 and 4 together have reached the 31 rows that the module
+lists, and the case of ``top_mix_large`` fails unless seed 501 has reached its
+20. Of the longer seeds of ``make test-full``,
 seed 101, run first in a fresh simulation, passed with 28 rows and none
 besides those of the three seeds. The other seven were not run after the
 draws changed. Two rows are within reach of the draws and reached by none of
@@ -1641,7 +1647,10 @@ excluded groups are given in the following table.
 ----------------
 
 The cover points are the cover properties of the bound checkers, one per
-source line, whatever the number of instances. The points that no test
+source line, whatever the number of instances. The meeting points of the
+Interface Specification, section 8.2, that the random rings reach are cover
+points of the tests themselves, which fail when a seed misses one that it is
+listed to reach (section 3.2). The points that no test
 reached before are given in the following table with the case that reaches
 them now, or the reason they are excluded.
 

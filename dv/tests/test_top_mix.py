@@ -20,6 +20,24 @@ FULL_SEEDS   = tuple(range(101, 109))
 FULL_LENGTHS = (24,) * 6
 DIRECTED     = 7
 
+# Cover points: the meeting points that the default seeds reach together, and the large build's seed
+SMALL_ROWS = frozenset((
+    "any_after_build", "build_after_any", "build_regs_running", "build_while_held", "export_after_adds",
+    "export_clear_import", "exports_overlap", "groups_after_run", "groups_and_totals", "groups_twice",
+    "import_repeats", "import_run_same_atom", "overlap_groups_one", "run_after_groups", "run_after_groups_clear",
+    "run_after_import", "run_after_store_clear", "run_regs_in_flight", "run_spread_run", "runs_same_atom",
+    "spread_after_load_build", "spread_after_spread", "spread_beside_groups", "spread_beside_halo",
+    "spread_beside_run", "spread_grid_held", "spread_two_held", "store_after_run", "store_and_groups",
+    "table_during_runs", "waits_for_spread",
+))
+LARGE_ROWS = frozenset((
+    "export_after_adds", "export_clear_import", "groups_and_totals", "groups_twice", "import_repeats",
+    "import_run_same_atom", "overlap_groups_one", "run_after_groups", "run_after_groups_clear", "run_after_import",
+    "run_regs_in_flight", "run_spread_run", "runs_same_atom", "spread_after_load_build", "spread_after_spread",
+    "spread_beside_groups", "spread_beside_halo", "store_and_groups", "table_during_runs", "waits_for_spread",
+))
+REACHED = set()
+
 
 # -----------------------------------------------------------------------------
 # Random rings
@@ -32,6 +50,7 @@ async def mixed_ring(dut, seed, lengths, **kwargs):
     for length in lengths:
         await mix.run_phase(mix.draw_phase(length))
     mix.cover.report(env.log, "seed %d" % seed)
+    REACHED.update(mix.cover.reached())
     await mix.finish()
     return mix
 
@@ -108,3 +127,10 @@ async def energy_through_store_groups_after_a_clear(dut):
              mix.item(image.fence(False), "fence"), store_item(mix, True), mix.item(image.fence(True), "fence")]
     await mix.run_phase(fixed_phase("cleared store, run, STORE_GROUPS, store", items))
     await mix.finish()
+
+
+@cocotb.test()
+async def meeting_points_of_the_seeds(dut):
+    """The default seeds, run before this case in the same simulation, reach every meeting point listed."""
+    missing = sorted(SMALL_ROWS - REACHED)
+    assert not missing, "meeting points not reached by seeds 1, 2 and 4: %s" % ", ".join(missing)

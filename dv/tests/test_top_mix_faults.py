@@ -23,9 +23,36 @@ RESET_TARGETS = ("run", "run_groups", "build", "spread", "export", "import", "st
 NOT_LOADED    = ("atoms", "types", "slot", "list")
 LOAD_ERRORS   = ("read_atoms", "read_types", "read_table")
 
+# Cover points: the meeting-point rows and cause codes that each module's seed reaches
+ERROR_ROWS = (
+    "abort_held", "after_spread", "error_held", "error_spread_held", "groups_after_run", "groups_and_energy",
+    "import_and_run", "overlap_groups_one", "run_after_import", "runs_same_atom", "store_after_run",
+    "store_and_groups",
+)
+ERROR_CODES = (
+    "AXI_READ", "AXI_WRITE", "INDEX", "LIST_FORMAT", "LIST_FULL", "NOT_LOADED",
+)
+DECODE_ROWS = (
+    "after_spread", "error_spread_held", "export_after_add", "exports_overlap", "groups_after_run",
+    "groups_and_energy", "import_and_run", "import_error", "load_while_runs", "overlap_groups_one",
+    "run_after_groups", "run_after_groups_clear", "run_after_store_clear", "run_spread_run", "runs_same_atom",
+    "spread_after_spread", "spread_beside_groups", "spread_beside_run", "store_after_run", "store_and_groups",
+)
+DECODE_CODES = (
+    "AXI_READ", "BAD_OPCODE", "INDEX", "LIST_COUNT", "LIST_FORMAT", "MISALIGNED", "RANGE", "RESERVED",
+)
+ABORT_ROWS = (
+    "abort_build", "abort_export_import", "abort_groups", "abort_in_abort", "abort_spread_held", "after_spread",
+    "export_after_add", "exports_overlap", "groups_after_run", "groups_and_energy", "import_and_run",
+    "load_while_runs", "overlap_groups_one", "reset_build", "reset_spread_held", "run_after_groups",
+    "run_after_groups_clear", "run_after_store_clear", "runs_same_atom", "spread_beside_groups",
+    "spread_beside_store", "store_after_run", "store_and_groups", "tail_in_sweep",
+)
 
-async def play(dut, seed, plan, clean=CLEAN_RANGE):
-    """Each step of plan, then a clean ring compared in full."""
+
+async def play(dut, seed, plan, clean=CLEAN_RANGE, rows=(), codes=()):
+    """Each step of plan, then a clean ring compared in full. The meeting-point rows and cause codes given
+    are cover points, which the seed must reach."""
     rng = random.Random(seed)
     env = await vmd_env.make_env(dut, seed=seed, backpressure=rng.uniform(0.1, 0.3))
     env.log.info("fault rings on seed %d", seed)
@@ -51,8 +78,10 @@ async def play(dut, seed, plan, clean=CLEAN_RANGE):
                 raise ValueError(step)
             await runner.clean(rng.randrange(*clean))
     finally:
-        runner.cover.report("seed %d" % seed)
+        reached, reached_codes = runner.cover.report("seed %d" % seed)
     await env.finish()
+    missing = sorted(set(rows) - set(reached)) + sorted(set(codes) - set(reached_codes))
+    assert not missing, "seed %d did not reach %s" % (seed, ", ".join(missing))
     return runner
 
 
@@ -69,7 +98,7 @@ async def errors_reads_writes_and_builds(dut):
     kinds = [k for k in ERROR_KINDS if k.startswith(("read_", "write_", "index_", "format_")) or k == "list_full"]
     plan = [("error", kind) for kind in kinds if kind not in LOAD_ERRORS] + [("error", "built_index")]
     plan += [("not_loaded", what) for what in NOT_LOADED]
-    await play(dut, 7002, shuffled(plan, 7002), clean=SHORT_CLEAN)
+    await play(dut, 7002, shuffled(plan, 7002), clean=SHORT_CLEAN, rows=ERROR_ROWS, codes=ERROR_CODES)
 
 
 async def full_plan(dut, seed):

@@ -42,15 +42,20 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
                                                          it
-   K16   continuous integration would take about         the job limit of one job per core holds the load of a clean-clone
-         two hours on a two-core machine                 run to the core count, and two runs of release 1.5 on an idle
-                                                         eight-core machine passed in 31 and 27 minutes (Verification,
-                                                         section 8.3). Their jobs took 14,268 s and 12,306 s of processor
-                                                         time, 103 to 119 minutes on two cores, close to the two-hour
-                                                         limit rather than well inside it. The release 1.5 group tests,
-                                                         their coverage runs, proofs and mutant rows add about 1,600 s.
-                                                         Further cuts without dropping checks are still to be found, for
-                                                         example running only the killing case of each mutant row first
+   K16   continuous integration takes 96 minutes on two  a clean-clone run of ``.ci/run`` pinned to two cores passed in
+         cores, and its processor time is 78% of         96 minutes, close to the 100 minutes aimed at and inside the
+         release 1.5's, not half                         two-hour limit (Verification, section 8.3). The jobs of release
+                                                         1.5 took 12,657 s of processor time and take 9,899 s now,
+                                                         measured one after the other on six cores of one machine, and
+                                                         the random rings add 901 s, 10,800 s in all. Mutant runs and
+                                                         coverage models were cut by 39% to 53% and proof tasks by 10%,
+                                                         but the test modules and coverage runs, two thirds of the total,
+                                                         only by 4% to 10%. Their time lies in the simulator's evaluation
+                                                         of the design and of the assertions of the bound checkers, of
+                                                         which only the force pipeline's were made cheaper. The
+                                                         descriptor engine and DMA checkers, with about 180 assertions,
+                                                         and the testbench's per-cycle tasks, which measured 4% as
+                                                         trigger callbacks, are the next candidates
    K17   the reference model keeps the fraction sign     the Interface Specification clears the sign of a zero component
          of a component whose distance is zero           and the RTL follows it. No force, energy or virial depends on it,
                                                          so no test can see the difference

@@ -1571,7 +1571,8 @@ After the fix of DR-V1, M58 and M59 were run alone with ``make
 mutants-test-M58`` and ``make mutants-test-M59``. Both were killed in
 ``desc_engine`` test_step by the engine checker's ``a_reduce_clear_cause``.
 The moved rows M11 and M54 were run again in the same way and were killed.
-``make mutants`` as a whole was not run again.
+The runs of section 8.3 then accounted for all 56 rows, 46 killed and 10
+proved equivalent.
 
 
 6. Coverage
@@ -2107,7 +2108,7 @@ that it needs a scale. The limits are given in the following table.
    ===============  =======================================================  ===========
 
 The jobs with a scale are given in the following table with their wall times
-in the run of section 8.3. ``top_build`` and ``top_halo`` were split after
+in the run of release 1.4 in section 8.3. ``top_build`` and ``top_halo`` were split after
 that run, so their parts are given with the summed times of their cases.
 ``desc_engine`` is given with its longest mutant run in that run, made before
 a mutant run stopped at its first failed case. The proof of M24 ran into the
@@ -2136,10 +2137,95 @@ pdr alone in section 5.
    =============================  =====  =======  ================  =========
 
 ``top_groups_store``, added for release 1.5 after that run, has a scale of 2
-because it took 189 s in a run of its own on a loaded machine.
+because it took 189 s in a run of its own on a loaded machine. In the
+six-core run of the new tree in section 8.3 the proof of M24 took 575 s and
+``vmd_gather_sched-bound_p4`` 49 s, and no job came within a third of its
+limit. The modules of the random rings have the default limit.
 
-8.3 Measured run
-----------------
+8.3 Measured runs
+-----------------
+
+The processor time of ``make check`` was cut after release 1.5 without
+dropping any check. The changes were these:
+
+* Each killed mutant row names the test case that kills it, and its test run
+  runs that case alone first and the rest of its module only if the case
+  passes (section 5).
+* The proof of M24 compares the four output slots of the scatter unit as one
+  piece, and the bound tasks of the gather scheduler use Bitwuzla
+  (sections 4.2 and 5).
+* The coverage models join their C++ files into groups, and the unit models
+  make public only the signals that their tests reach and compile their own
+  code without optimization, except the force pipeline and the scatter unit
+  (section 6).
+* The checkers of the force pipeline keep their histories in rings written
+  one entry a cycle instead of past values and shift registers, and give
+  their properties one-bit operands. Each rewritten assertion was shown to
+  fire in the same cycle as before on planted faults, with the same cover
+  hits.
+
+The random rings of section 3.2 were added in the same period. Their seven
+modules took 491 s in tests and 410 s in coverage runs in the six-core run
+below.
+
+The old and the new tree were measured one after the other in clean clones,
+with an empty ``HOME`` and ``CI=true``, on one eight-core machine. ``make
+check`` of each ran on six cores beside a run of ``.ci/run`` of the new tree
+pinned to the two others, so that both saw the same load: the old tree in the
+first 38 minutes of the two-core run and the new tree in minutes 40 to 71.
+The two-core run ran alone for its last 25 minutes. While the old tree ran,
+single test modules of the random rings also ran on one of its six cores for
+about 20 minutes. The following table gives the runs.
+
+.. table:: Runs of the processor-time cuts
+
+   =====================================  =====  ========  =============  ======
+   Run                                    Cores  Time (s)  Processor (s)  Result
+   =====================================  =====  ========  =============  ======
+   ``make check``, release 1.5 (932d4dd)  6      2,287     12,657         passed
+   ``make check``, new tree (5799023)     6      1,867     10,800         passed
+   ``.ci/run``, new tree (2e7bef5)        2      5,763     11,283         passed
+   =====================================  =====  ========  =============  ======
+
+The two-core run, pinned to two cores so that ``nproc`` gave 2, took 96
+minutes, 5,737 s of them in the jobs of ``make check``. A machine with only
+two cores shares its caches with no other run, which the pinned run did for
+71 of its minutes. Its tree lacks only
+the cover case of ``top_mix`` and the cover checks of the random rings, which
+run no simulation of their own, and documents. The six-core runs passed every
+test case (391 in the old tree, 404 in the new, with the full-box cases
+skipped), reached 99.5% of lines, 99.0% of
+branches and 195 of 195 cover points, passed 38 proof tasks and accounted for
+every mutant row (54 in the old tree, 56 in the new). The following table
+gives the processor time of the jobs by kind, with the part of the new figure
+that the random rings take.
+
+.. table:: Processor time by kind of job, six-core runs
+
+   ================  ========  ========  ===============  ===================
+   Jobs              Old (s)   New (s)   Random rings     Change of old jobs
+   ================  ========  ========  ===============  ===================
+   test modules      4,154     4,229     491              -10%
+   coverage runs     2,676     2,976     410              -4%
+   coverage models   2,153     1,017                      -53%
+   mutant proofs     1,981     1,201                      -39%
+   mutant test runs  356       172                        -52%
+   proof tasks       1,337     1,205                      -10%
+   all jobs          12,657    10,800    901              -22%
+   ================  ========  ========  ===============  ===================
+
+The target of half the processor time of release 1.5 is missed. The jobs of
+the old tree take 9,899 s in the new one, 78% of their earlier time, and the
+random rings add 901 s. The test modules and coverage runs, 67% of the new
+total, gained least. By perf, the simulator's evaluation of the design and of
+the bound checkers' assertions takes about 80% of a top-level module and the
+Python testbench about 20%, and dropping the assertions, as an experiment
+only, took ``top_step`` from 54 s to 31 s after the checker changes (Known
+Issues, K16). An earlier clean-clone run of release 1.5 with eight jobs on an
+idle eight-core machine took 21,495 s, since the processor time of a job
+grows with the number of jobs beside it.
+
+The runs before these cuts are given below.
 
 One clean-clone run of ``.ci/run`` with an empty ``HOME`` and ``CI=true`` was
 made on the RTL of release 1.4 with the job limit of section 8.1, on an

@@ -1399,6 +1399,11 @@ STORE_GROUPS (Design Review, DR-V1) from the lines changed by that fix, with
 ``--control 5 --datapath 0`` and the default seed. The fix changed two lines
 that the draw can pick, both in the engine's job sequencer, so the draw
 returned two rows. M11 and M54 moved with the new lines and were followed.
+Rows M60 to M62 were drawn for the change of the list builder's beat assembly
+that takes the lanes past a copy's count as zero, from the lines changed since
+release 1.5 with ``--control 3 --datapath 0`` and the default seed, and run
+alone with ``make mutants-test-<row>``. M61 and M62 are killed by
+``list_builder_pack`` test_list_sizes, and M60 is waived.
 
 A run that a checker assertion stops leaves no results file. Such a run counts
 as a kill when its log shows a test case running and failing, and as no build
@@ -1412,7 +1417,7 @@ filter that ``make test-one TESTCASE=`` sets, and runs the whole module as
 before only if that case passes. A row without a case, such as a newly drawn
 one, runs its whole module. The verdict rule is unchanged.
 
-The table holds 56 rows, 29 in control and 27 in datapath units. The
+The table holds 59 rows, 32 in control and 27 in datapath units. The
 following table lists them.
 
 .. csv-table:: Mutant table (deliberate test bugs)
@@ -1420,11 +1425,15 @@ following table lists them.
    :delim: tab
    :header-rows: 1
 
-The run kills 44 rows with failed test cases. Rows M07, M24, M28, M30, M36,
+The run kills 48 rows with failed test cases. Rows M07, M24, M28, M30, M36,
 M40, M48, M52, M53 and M57 survive their tests and are proved equivalent with
 eqy, by the jobs in ``dv/mutants/equiv``, because the team's equivalence
-checker compares a netlist with its RTL and refused two RTL copies. No row is
-waived. ``make mutants`` runs the tests of the killed rows and the proofs, and
+checker compares a netlist with its RTL and refused two RTL copies. M60 is
+waived: it fills the lanes of the list builder's beat assembly past a copy's
+count with ones instead of zeros, which reach memory only under low strobes,
+whose bytes the Interface Specification leaves undefined, or are overwritten
+by later words of the list, so no test at the ports can see it, and the
+words differ at ``m_axi_wdata``, so no equivalence proof holds. ``make mutants`` runs the tests of the killed rows and the proofs, and
 fails on a survivor without a verdict or on a proof that does not pass. The
 verdicts are given in the following table.
 

@@ -1277,6 +1277,27 @@ class FaultRunner:
     # -------------------------------------------------------------------------
     # Abort in mid-descriptor
     # -------------------------------------------------------------------------
+    def target_descriptor(self, target):
+        """The long descriptor that an abort or a reset is placed in."""
+        world, rng = self.world, self.rng
+        if target in ("run", "run_groups"):
+            return world.run(rng.randrange(3000, 6000), groups=target == "run_groups")[0]
+        if target == "build":
+            return world.build()[0]
+        if target == "spread":
+            return world.spread(0, world.count)
+        if target == "export":
+            return world.export(0, world.count)
+        if target == "import":
+            return world.import_(*world.import_data(2000))
+        if target == "store_groups":
+            return world.store_groups()
+        if target == "store":
+            return world.store()
+        if target == "load":
+            return rng.choice([world.load_atoms(), world.load_table(rng.choice(SLOTS)), world.load_types()])
+        raise ValueError(target)
+
     async def abort(self, target):
         """An abort while the target descriptor is under way, then a check of the drained state."""
         env, world, rng = self.env, self.world, self.rng
@@ -1284,24 +1305,7 @@ class FaultRunner:
         label = "abort in mid-%s" % target
         writes = len(env.write_log)
         hold = None
-        if target in ("run", "run_groups"):
-            desc, nlist = world.run(rng.randrange(3000, 6000), groups=target == "run_groups")
-        elif target == "build":
-            desc, buffers = world.build()
-        elif target == "spread":
-            desc = world.spread(0, world.count)
-        elif target == "export":
-            desc = world.export(0, world.count)
-        elif target == "import":
-            desc = world.import_(*world.import_data(2000))
-        elif target == "store_groups":
-            desc = world.store_groups()
-        elif target == "store":
-            desc = world.store()
-        elif target == "load":
-            desc = rng.choice([world.load_atoms(), world.load_table(rng.choice(SLOTS)), world.load_types()])
-        else:
-            raise ValueError(target)
+        desc = self.target_descriptor(target)
         # a spread holds back only loads, builds and fences, so a FENCE keeps the store behind it
         behind = world.store()
         wait = [image.fence(False)] if target == "spread" else []
@@ -1509,20 +1513,7 @@ class FaultRunner:
         label = "reset in mid-%s" % target
         prefix = world.clean(rng.randrange(0, 3))[0]
         await self.flush(prefix, [])
-        if target in ("run", "run_groups"):
-            desc, _ = world.run(rng.randrange(3000, 6000), groups=target == "run_groups")
-        elif target == "build":
-            desc, _ = world.build()
-        elif target == "spread":
-            desc = world.spread(0, world.count)
-        elif target == "export":
-            desc = world.export(0, world.count)
-        elif target == "import":
-            desc = world.import_(*world.import_data(2000))
-        elif target == "store_groups":
-            desc = world.store_groups()
-        else:
-            desc = world.store()
+        desc = self.target_descriptor(target)
         descs = [desc, world.store(), image.fence(True)]
         if target == "spread":
             env.grid.ready_random(0.5)

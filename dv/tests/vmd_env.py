@@ -2,7 +2,14 @@
 # vmd_env.py : top-level testbench environment and memory model
 # =============================================================================
 
-import logging
+import gc
+
+# Collection during import
+# The imports below build large module graphs, and the collector would walk
+# them many times over. It stays off until they are in and frozen.
+gc.disable()
+
+import logging  # noqa: E402
 import math
 import os
 import random
@@ -31,6 +38,14 @@ except ImportError:
 from vmd_model import build as listbuild  # noqa: E402
 from vmd_model import image, model, numeric, reference, scenario, spread, tables  # noqa: E402
 from vmd_model import system as water  # noqa: E402
+
+# Garbage collector
+# The per-cycle coroutines leave many short-lived objects, and at the default
+# thresholds the collector traverses the heap every few cycles. Everything
+# imported is frozen out of its scans, and collections are made rarer.
+gc.freeze()
+gc.set_threshold(50000, 20, 20)
+gc.enable()
 
 CLOCK_PS        = 2500
 READ_LATENCY    = (50, 200)

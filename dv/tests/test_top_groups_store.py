@@ -346,7 +346,7 @@ async def reset_mid_store_groups(dut):
 async def store_groups_beside_spread(dut):
     """SPREAD_CHARGES then STORE_GROUPS, and SPREAD_CHARGES, RUN_PAIRS, STORE_GROUPS: both complete, every grid
     beat and sum checked, and the STORE_GROUPS writes while the spread still sends."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     box, nlist, table_set, _ = await loaded(env)
     short = vmd_env.leading_lists(nlist, SHORT_PAIRS)
     log = PortLog(env)

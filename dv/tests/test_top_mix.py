@@ -44,7 +44,8 @@ REACHED = set()
 # -----------------------------------------------------------------------------
 async def mixed_ring(dut, seed, lengths, **kwargs):
     seed = ring_seed(seed)
-    env = await vmd_env.make_env(dut, seed=seed, backpressure=random.Random(seed).uniform(0.1, 0.3))
+    env = await vmd_env.make_env(dut, seed=seed, backpressure=random.Random(seed).uniform(0.1, 0.3),
+                                 grid_patterns=True)
     mix = MixRing(env, seed, **kwargs)
     await mix.start()
     for length in lengths:
@@ -91,7 +92,7 @@ async def mix_full_box(dut, seed):
 # Reduced cases
 # -----------------------------------------------------------------------------
 async def loaded_mix(dut):
-    env = await vmd_env.make_env(dut, seed=DIRECTED, backpressure=0.1)
+    env = await vmd_env.make_env(dut, seed=DIRECTED, backpressure=0.1, grid_patterns=True)
     mix = MixRing(env, DIRECTED)
     await mix.start(64)
     return mix

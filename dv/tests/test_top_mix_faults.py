@@ -54,7 +54,7 @@ async def play(dut, seed, plan, clean=CLEAN_RANGE, rows=(), codes=()):
     """Each step of plan, then a clean ring compared in full. The meeting-point rows and cause codes given
     are cover points, which the seed must reach."""
     rng = random.Random(seed)
-    env = await vmd_env.make_env(dut, seed=seed, backpressure=rng.uniform(0.1, 0.3))
+    env = await vmd_env.make_env(dut, seed=seed, backpressure=rng.uniform(0.1, 0.3), grid_patterns=True)
     env.log.info("fault rings on seed %d", seed)
     for channel in (env.axil.write_if, env.axil.read_if):
         channel.log.setLevel(logging.WARNING)
@@ -140,7 +140,7 @@ async def full_box_faults_d(dut):
 async def energy_of_run_before_store_groups(dut):
     """STORE_FORCES with clear, RUN_PAIRS with energy and virial, STORE_GROUPS, a second such RUN_PAIRS and
     STORE_FORCES: the trailer holds the totals of both runs, which STORE_GROUPS neither writes nor clears."""
-    env = await vmd_env.make_env(dut, seed=7302)
+    env = await vmd_env.make_env(dut, seed=7302, grid_patterns=True)
     env.log.info("seed %d", 7302)
     runner = FaultRunner(env, 7302)
     await runner.start()
@@ -157,7 +157,7 @@ async def energy_after_store_groups(dut):
     """The first loads with STORE_FORCES and STORE_GROUPS, a second STORE_GROUPS, then RUN_PAIRS with energy and
     virial, STORE_GROUPS and STORE_FORCES with clear: the trailer holds the run's energy, which STORE_GROUPS
     neither writes nor clears."""
-    env = await vmd_env.make_env(dut, seed=7301)
+    env = await vmd_env.make_env(dut, seed=7301, grid_patterns=True)
     runner = FaultRunner(env, 7301)
     await runner.start()
     world = runner.world

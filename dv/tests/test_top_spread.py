@@ -152,7 +152,7 @@ def closing_beats(transfers):
 async def corner_fractions_and_grids(dut):
     """Fractions 0 and 2^32 - 1, T exactly 0, T below 0.036 and about one half on every axis, with charges 1,
     -1, -32,768, 32,767 and 0, on grids of 8, 512 and sizes that are not multiples of 4."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     env.log.info("corners: %s", env.grid.random_ready())
     rng = np.random.default_rng(env.seed)
     sets = [corner_atoms(sizes, rng) for sizes in CORNER_GRIDS]
@@ -176,7 +176,7 @@ async def corner_fractions_and_grids(dut):
 @cocotb.test()
 async def charges_and_negation(dut):
     """Atoms of charge q and -q at one position give negated values; charge 0 gives zeros."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     env.log.info("charges: %s", env.grid.random_ready())
     rng = np.random.default_rng(env.seed)
     magnitudes = np.concatenate([[1, 32767, 16384], rng.integers(1, 32768, size=29)])
@@ -202,7 +202,7 @@ async def charges_and_negation(dut):
 @cocotb.test()
 async def one_atom_last_atom_and_limit(dut):
     """One atom, the last atom, a range ending at ATOM_COUNT and every atom, each ending in its own tlast."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     env.log.info("ranges: %s", env.grid.random_ready())
     count = 100
     await random_atoms_loaded(env, count)
@@ -222,7 +222,7 @@ async def one_atom_last_atom_and_limit(dut):
 @cocotb.test()
 async def checks_stop_without_beats(dut):
     """Every refused SPREAD_CHARGES reports its cause and address and sends nothing."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     env.log.info("checks: %s", env.grid.random_ready())
     rng = np.random.default_rng(env.seed)
     count = 64
@@ -267,7 +267,7 @@ async def checks_stop_without_beats(dut):
 @cocotb.test()
 async def spread_grid_register(dut):
     """SPREAD_GRID reset value, byte strobes and reserved bits; sampled when a SPREAD_CHARGES is taken."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     rng = np.random.default_rng(env.seed)
     assert await env.check_reg("SPREAD_GRID") == vmd_env.SPREAD_GRID_RESET
     assert await env.reg("SPREAD_STALL") == 0
@@ -308,7 +308,7 @@ async def spread_grid_register(dut):
 @cocotb.test()
 async def tready_low_for_long(dut):
     """tready held low for thousands of cycles: no beat, no FENCE interrupt, SPREAD_STALL counts every cycle."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     count = 64
     await random_atoms_loaded(env, count)
     env.grid.ready_low()
@@ -340,7 +340,7 @@ async def tready_low_for_long(dut):
 @cocotb.test()
 async def two_spreads_then_run(dut):
     """Two SPREAD_CHARGES held by tready low do not hold up the RUN_PAIRS behind them."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     box, _, buffers = await water_loaded(env, 41, WATER_PAIRS)
     address, count, npairs = buffers.lists[0]
     half = box.count // 2
@@ -366,7 +366,7 @@ async def two_spreads_then_run(dut):
 @cocotb.test()
 async def third_spread_waits(dut):
     """A third SPREAD_CHARGES waits while two are held, and the RUN_PAIRS behind it is not taken."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     box, _, buffers = await water_loaded(env, 42, WATER_PAIRS)
     address, count, npairs = buffers.lists[0]
     part = box.count // 4
@@ -393,7 +393,7 @@ async def third_spread_waits(dut):
 @cocotb.test()
 async def load_atoms_and_fence_wait_for_spread(dut):
     """LOAD_ATOMS and FENCE after SPREAD_CHARGES wait for its last beat; the spread sees the old atoms."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     rng = np.random.default_rng(env.seed + 1)
     await random_atoms_loaded(env, 128)
     new_frac, new_charges = vmd_env.random_atoms(rng, 96)
@@ -423,7 +423,7 @@ async def load_atoms_and_fence_wait_for_spread(dut):
 @cocotb.test()
 async def build_list_waits_for_spread(dut):
     """BUILD_LIST after SPREAD_CHARGES reads no cell before the spread's last beat, then builds the model's list."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     layout = vmd_env.bin_system(vmd_env.water_system(BUILD_ATOMS, BUILD_SEED), Grid((4, 4, 4), 1))
     list_cutoff2 = vmd_env.cutoff2_register(BUILD_CUTOFF)
     capacity = vmd_env.capacity_bound(layout, list_cutoff2)
@@ -459,7 +459,7 @@ async def build_list_waits_for_spread(dut):
 async def run_spread_run_gap(dut):
     """RUN_PAIRS, SPREAD_CHARGES, RUN_PAIRS with an earlier spread still sending: at most 64 idle cycles between
     the runs."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     box, nlist, buffers = await water_loaded(env, 43)
     rng = np.random.default_rng(env.seed)
     parts = water.split_for_runs(water.shuffle_lists(nlist, rng), 4)[:2]
@@ -487,7 +487,7 @@ async def run_spread_run_gap(dut):
 @cocotb.test()
 async def error_stop_after_spread(dut):
     """A bad descriptor behind a spread held by tready: the whole spread arrives, then the error is reported."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     count = 256
     await random_atoms_loaded(env, count)
     env.grid.ready_low()
@@ -516,7 +516,7 @@ async def error_stop_after_spread(dut):
 async def one_bank_busy(dut):
     """A spread of one atom in the bank that every j of a run reads: the run's results and counters are those
     without the spread."""
-    env = await vmd_env.make_env(dut, backpressure=0)
+    env = await vmd_env.make_env(dut, backpressure=0, grid_patterns=True)
     banks = env.cfg["banks"]
     box, nlist, table_set = vmd_env.water_case(WATER_ATOMS, 44)
     lists = [(i, j[j % banks == BUSY_BANK], c[j % banks == BUSY_BANK]) for i, j, c in nlist.lists]
@@ -567,7 +567,7 @@ async def start_cut_spread(env, frac, charges, descs, model_stop=0):
 
 
 async def abort_mid_spread(dut, ready_low):
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     count = 256
     frac, charges = await random_atoms_loaded(env, count)
     env.grid.ready_random(0.5)
@@ -622,7 +622,7 @@ async def abort_mid_spread_tready_high(dut):
 @cocotb.test()
 async def abort_with_job_queued(dut):
     """Abort during the first of two spreads: the queued one sends nothing."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     count = 256
     frac, charges = await random_atoms_loaded(env, count)
     env.grid.ready_random(0.5)
@@ -648,7 +648,7 @@ async def abort_with_job_queued(dut):
 @cocotb.test()
 async def abort_between_packets(dut):
     """Abort after one packet's tlast, with the next spread behind a LOAD_ATOMS: no closing beat."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     count = 64
     frac, charges = await random_atoms_loaded(env, count)
     address = scenario.write_atoms(env.memory, env.alloc, frac, np.zeros(count, dtype=np.int64), charges)
@@ -686,7 +686,7 @@ def ready_for(sink, total):
 @cocotb.test()
 async def abort_with_last_beat_presented(dut):
     """Abort while the tlast beat waits on tready: that beat ends the packet, and no closing beat follows."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     count = 8
     await random_atoms_loaded(env, count)
     beats = vmd_env.GRID_BEATS_PER_ATOM * count
@@ -719,7 +719,7 @@ async def abort_with_last_beat_presented(dut):
 @cocotb.test()
 async def abort_before_first_beat(dut):
     """Abort while a spread waits for a bank that a run reads every cycle: no beat at all, no closing beat."""
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     banks = env.cfg["banks"]
     box, nlist, table_set = vmd_env.water_case(WATER_ATOMS, 44)
     lists = [(i, j[j % banks == BUSY_BANK], c[j % banks == BUSY_BANK]) for i, j, c in nlist.lists]
@@ -762,7 +762,7 @@ async def abort_before_first_beat(dut):
 
 
 async def reset_mid_spread(dut, ready_low):
-    env = await vmd_env.make_env(dut)
+    env = await vmd_env.make_env(dut, grid_patterns=True)
     count = 256
     frac, charges = await random_atoms_loaded(env, count)
     env.grid.ready_random(0.5)

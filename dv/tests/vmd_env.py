@@ -370,12 +370,15 @@ class SpreadTracingModel(model.VmdModel):
 
 
 class GridSink:
-    def __init__(self, env):
+    def __init__(self, env, patterns=False):
         self.env = env
         self.dut = env.dut
         self.rng = random.Random("grid sink %d" % env.seed)
+        self.patterns = patterns
         self.pattern = ready_high()
+        self.steady = 1
         self.ready = 1
+        self.edge_phase = None
         self.transfers = []
         self.packets = deque()
         self.pulled = 0
@@ -384,6 +387,7 @@ class GridSink:
         self.reset_before = False
         self.hold_after_last = False
         self.abandoned = []
+        self.last_valid = -1
         self.task = None
 
     def start(self):
@@ -393,20 +397,28 @@ class GridSink:
     # -------------------------------------------------------------------------
     # tready
     # -------------------------------------------------------------------------
+    def set_pattern(self, pattern, steady=None):
+        """New tready pattern; steady is its value if it never changes."""
+        if steady is None or steady != self.steady:
+            assert self.patterns, "tready patterns on the grid sink need make_env(..., grid_patterns=True)"
+        self.pattern = pattern
+        self.steady = steady
+
     def ready_high(self):
-        self.pattern = ready_high()
+        self.set_pattern(ready_high(), 1)
 
     def ready_low(self):
-        self.pattern = ready_low()
+        self.set_pattern(ready_low(), 0)
 
     def ready_random(self, probability):
-        self.pattern = ready_random(self.rng, probability)
+        self.set_pattern(ready_random(self.rng, probability))
 
     def ready_stretches(self, low=(16, 256), high=(16, 128)):
-        self.pattern = ready_stretches(self.rng, low, high)
+        self.set_pattern(ready_stretches(self.rng, low, high))
 
     def random_ready(self):
         """Draw one of the patterns for a test; returns its name for the log."""
+        assert self.patterns, "tready patterns on the grid sink need make_env(..., grid_patterns=True)"
         kind = self.rng.randrange(3)
         if kind == 0:
             self.ready_high()
@@ -421,16 +433,38 @@ class GridSink:
     # -------------------------------------------------------------------------
     # Cycle monitor
     # -------------------------------------------------------------------------
+    # Without patterns, tready stays high, and a cycle in which rst_n is high,
+    # m_axis_grid_tvalid is low and no beat is held changes nothing. The
+    # monitor then sleeps until either signal changes. A change in the
+    # timestep of a rising edge is sampled in that cycle, as every cycle is
+    # otherwise, and one between edges is sampled at the next edge.
     async def monitor(self):
         dut = self.dut
+        clock_edge = RisingEdge(dut.clk)
+        reset = dut.rst_n
+        valid = dut.m_axis_grid_tvalid
+        tready = dut.m_axis_grid_tready
         while True:
-            await RisingEdge(dut.clk)
+            if self.quiet():
+                await First(reset.value_change, valid.value_change)
+                if int(get_sim_time("ps")) % CLOCK_PS == self.edge_phase:
+                    await ReadOnly()
+                    self.sample(self.ready)
+                    continue
+
+            await clock_edge
+            if self.edge_phase is None:
+                self.edge_phase = int(get_sim_time("ps")) % CLOCK_PS
             ready = int(next(self.pattern))
             if ready != self.ready:
-                dut.m_axis_grid_tready.value = ready
+                tready.value = ready
                 self.ready = ready
             await ReadOnly()
             self.sample(ready)
+
+    def quiet(self):
+        return (not self.patterns and self.edge_phase is not None and self.last_valid == 0
+                and not self.reset_before and self.held is None and self.ready == self.steady)
 
     def sample(self, ready):
         dut = self.dut
@@ -439,6 +473,7 @@ class GridSink:
         reset_before = self.reset_before
         self.reset_before = in_reset
         valid = known(dut.m_axis_grid_tvalid.value)
+        self.last_valid = valid
 
         # the edge that ended the last cycle sampled rst_n low
         if reset_before:
@@ -595,7 +630,8 @@ class StepInfo:
 
 
 class VmdEnv:
-    def __init__(self, dut, build="small", seed=None, backpressure=0.2, read_latency=READ_LATENCY):
+    def __init__(self, dut, build="small", seed=None, backpressure=0.2, read_latency=READ_LATENCY,
+                 grid_patterns=False):
         self.dut = dut
         self.build = build
         self.cfg = model.BUILDS[build]
@@ -626,7 +662,7 @@ class VmdEnv:
                                   reset_active_level=False)
         self.ring = None
         self.set_backpressure(backpressure)
-        self.grid = GridSink(self)
+        self.grid = GridSink(self, grid_patterns)
 
         # Hold reset from time zero, so that the channel models never sample
         # the unknown values that the block drives before its first edge.

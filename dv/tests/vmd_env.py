@@ -101,6 +101,27 @@ def strobed_bytes(value, strobe):
         return out
 
 
+def strobed_runs(data):
+    """Runs of consecutive known bytes in a map of offset to byte, as (offset, bytes)."""
+    runs = []
+    start = None
+    run = bytearray()
+    for k in sorted(data):
+        byte = data[k]
+        if byte is None:
+            continue
+        if start is not None and k == start + len(run):
+            run.append(byte)
+            continue
+        if start is not None:
+            runs.append((start, bytes(run)))
+        start = k
+        run = bytearray([byte])
+    if start is not None:
+        runs.append((start, bytes(run)))
+    return runs
+
+
 def module_build(module_name):
     return "large" if module_name.endswith("_large") else "small"
 
@@ -246,9 +267,8 @@ class CheckedAxiRamWrite(AxiRamWrite):
                 elif strobe > 0:
                     data = strobed_bytes(w.wdata, strobe)
                     env.expect(None not in data.values(), "unknown write data at 0x%x" % beat_address)
-                    for k, byte in data.items():
-                        if byte is not None:
-                            self.write(beat_address + k, bytes([byte]))
+                    for offset, run in strobed_runs(data):
+                        self.write(beat_address + offset, run)
                     env.write_log.append((beat_address, strobe))
             delay = env.rng.randint(*env.write_latency)
             self.responses.append((env.cycle + delay, resp))

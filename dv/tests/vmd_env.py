@@ -23,7 +23,7 @@ from pathlib import Path
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge, Timer, Waitable
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
@@ -120,6 +120,31 @@ def strobed_runs(data):
     if start is not None:
         runs.append((start, bytes(run)))
     return runs
+
+
+class EdgeCount(Waitable):
+    """The count-th rising edge from now, as ClockCycles gives it, with one
+    timer in place of a wake-up at every edge. Fit only where nothing hangs
+    on the order of tasks at that edge, such as a time-out."""
+
+    def __init__(self, clock, count, rise_phase):
+        self.clock = clock
+        self.count = count
+        self.rise_phase = rise_phase
+
+    async def _wait(self):
+        now = int(get_sim_time("ps"))
+        phase = (now - self.rise_phase) % CLOCK_PS
+        to_edge = CLOCK_PS - phase
+        if phase == 0 and known(self.clock.value) != 1:
+            to_edge = 0
+        edge = now + to_edge + (self.count - 1) * CLOCK_PS
+        if self.count > 1:
+            await Timer(edge - CLOCK_PS + 1 - now, "ps")
+        await RisingEdge(self.clock)
+        assert int(get_sim_time("ps")) == edge, "edge count %d from %d ps ended at %d ps" % (
+            self.count, now, int(get_sim_time("ps")))
+        return self
 
 
 def module_build(module_name):
@@ -681,6 +706,7 @@ class VmdEnv:
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
         self.ring = None
+        self.rise_phase = None
         self.set_backpressure(backpressure)
         self.grid = GridSink(self, grid_patterns)
 
@@ -772,6 +798,7 @@ class VmdEnv:
         """
         dut = self.dut
         await RisingEdge(dut.clk)
+        self.rise_phase = int(get_sim_time("ps")) % CLOCK_PS
         self.grid.start()
         dut.rst_n.value = 0
         for _ in range(cycles):
@@ -969,7 +996,7 @@ class VmdEnv:
                 return self.cycle - start
             remaining = timeout - (self.cycle - start)
             assert remaining > 0, "no irq within %d cycles" % timeout
-            await First(irq.value_change, ClockCycles(self.dut.clk, remaining))
+            await First(irq.value_change, EdgeCount(self.dut.clk, remaining, self.rise_phase))
             await RisingEdge(self.dut.clk)
 
     async def wait_status(self, predicate, timeout, what):

@@ -26,6 +26,14 @@ many bursts in flight, and random backpressure on every channel. ``rst_n`` is
 also the AXI reset, so the memory model is reset with the block. Each
 top-level test has a watchdog in clock cycles, and a hang fails it.
 
+The grid-unit sink checks ``m_axis_grid`` at the end of every cycle in which
+it could see something new. With ``tready`` held high, a cycle in which
+``rst_n`` is high, ``tvalid`` is low and no beat waits has nothing to check,
+so the sink then waits for a change of ``rst_n`` or ``tvalid`` and samples
+the cycle in which it comes. A test that drives ``tready`` high, low, at
+random or in stretches asks for a sink that wakes in every cycle
+(``grid_patterns``), and a pattern set without it fails the test.
+
 A test case that fails and is listed in the Known Issues stays in the suite.
 ``dv/tests/known_failures.txt`` names it with its item, and the results
 summary then reports it as known without failing the run. A listed case that

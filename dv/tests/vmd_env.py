@@ -346,6 +346,7 @@ class DualMemory:
 # the packets that the model sent. Only a packet marked as cut may end early,
 # and then with a closing beat.
 GRID_BEATS_PER_ATOM = 4
+QUIET_CYCLES        = 16
 GRID_CHARGE_SCALE   = 1 << 16
 
 
@@ -433,6 +434,7 @@ class GridSink:
         self.hold_after_last = False
         self.abandoned = []
         self.last_valid = -1
+        self.idle_cycles = 0
         self.task = None
 
     def start(self):
@@ -482,7 +484,9 @@ class GridSink:
     # m_axis_grid_tvalid is low and no beat is held changes nothing. The
     # monitor then sleeps until either signal changes. A change in the
     # timestep of a rising edge is sampled in that cycle, as every cycle is
-    # otherwise, and one between edges is sampled at the next edge.
+    # otherwise, and one between edges is sampled at the next edge. It waits
+    # for QUIET_CYCLES such cycles in a row first, because waking costs more
+    # than a few sampled cycles in the short gaps of a spread.
     async def monitor(self):
         dut = self.dut
         clock_edge = RisingEdge(dut.clk)
@@ -508,8 +512,12 @@ class GridSink:
             self.sample(ready)
 
     def quiet(self):
-        return (not self.patterns and self.edge_phase is not None and self.last_valid == 0
-                and not self.reset_before and self.held is None and self.ready == self.steady)
+        if self.last_valid != 0 or self.reset_before or self.held is not None:
+            self.idle_cycles = 0
+            return False
+        self.idle_cycles += 1
+        return (not self.patterns and self.edge_phase is not None and self.idle_cycles > QUIET_CYCLES
+                and self.ready == self.steady)
 
     def sample(self, ready):
         dut = self.dut

@@ -29,8 +29,8 @@ top-level test has a watchdog in clock cycles, and a hang fails it.
 The grid-unit sink checks ``m_axis_grid`` at the end of every cycle in which
 it could see something new. With ``tready`` held high, a cycle in which
 ``rst_n`` is high, ``tvalid`` is low and no beat waits has nothing to check,
-so the sink then waits for a change of ``rst_n`` or ``tvalid`` and samples
-the cycle in which it comes. A test that drives ``tready`` high, low, at
+so after 16 such cycles in a row the sink waits for a change of ``rst_n`` or
+``tvalid`` and samples the cycle in which it comes. A test that drives ``tready`` high, low, at
 random or in stretches asks for a sink that wakes in every cycle
 (``grid_patterns``), and a pattern set without it fails the test.
 

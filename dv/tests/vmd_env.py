@@ -2,7 +2,14 @@
 # vmd_env.py : top-level testbench environment and memory model
 # =============================================================================
 
-import logging
+import gc
+
+# Collection during import
+# The imports below build large module graphs, and the collector would walk
+# them many times over. It stays off until they are in and frozen.
+gc.disable()
+
+import logging  # noqa: E402
 import math
 import os
 import random
@@ -16,7 +23,7 @@ from pathlib import Path
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge, Timer, Waitable
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
@@ -31,6 +38,14 @@ except ImportError:
 from vmd_model import build as listbuild  # noqa: E402
 from vmd_model import image, model, numeric, reference, scenario, spread, tables  # noqa: E402
 from vmd_model import system as water  # noqa: E402
+
+# Garbage collector
+# The per-cycle coroutines leave many short-lived objects, and at the default
+# thresholds the collector traverses the heap every few cycles. Everything
+# imported is frozen out of its scans, and collections are made rarer.
+gc.freeze()
+gc.set_threshold(50000, 20, 20)
+gc.enable()
 
 CLOCK_PS        = 2500
 READ_LATENCY    = (50, 200)
@@ -84,6 +99,52 @@ def strobed_bytes(value, strobe):
                 chunk = bits[8 * k:8 * k + 8][::-1]
                 out[k] = int(chunk, 2) if set(chunk) <= {"0", "1"} else None
         return out
+
+
+def strobed_runs(data):
+    """Runs of consecutive known bytes in a map of offset to byte, as (offset, bytes)."""
+    runs = []
+    start = None
+    run = bytearray()
+    for k in sorted(data):
+        byte = data[k]
+        if byte is None:
+            continue
+        if start is not None and k == start + len(run):
+            run.append(byte)
+            continue
+        if start is not None:
+            runs.append((start, bytes(run)))
+        start = k
+        run = bytearray([byte])
+    if start is not None:
+        runs.append((start, bytes(run)))
+    return runs
+
+
+class EdgeCount(Waitable):
+    """The count-th rising edge from now, as ClockCycles gives it, with one
+    timer in place of a wake-up at every edge. Fit only where nothing hangs
+    on the order of tasks at that edge, such as a time-out."""
+
+    def __init__(self, clock, count, rise_phase):
+        self.clock = clock
+        self.count = count
+        self.rise_phase = rise_phase
+
+    async def _wait(self):
+        now = int(get_sim_time("ps"))
+        phase = (now - self.rise_phase) % CLOCK_PS
+        to_edge = CLOCK_PS - phase
+        if phase == 0 and known(self.clock.value) != 1:
+            to_edge = 0
+        edge = now + to_edge + (self.count - 1) * CLOCK_PS
+        if self.count > 1:
+            await Timer(edge - CLOCK_PS + 1 - now, "ps")
+        await RisingEdge(self.clock)
+        assert int(get_sim_time("ps")) == edge, "edge count %d from %d ps ended at %d ps" % (
+            self.count, now, int(get_sim_time("ps")))
+        return self
 
 
 def module_build(module_name):
@@ -231,9 +292,8 @@ class CheckedAxiRamWrite(AxiRamWrite):
                 elif strobe > 0:
                     data = strobed_bytes(w.wdata, strobe)
                     env.expect(None not in data.values(), "unknown write data at 0x%x" % beat_address)
-                    for k, byte in data.items():
-                        if byte is not None:
-                            self.write(beat_address + k, bytes([byte]))
+                    for offset, run in strobed_runs(data):
+                        self.write(beat_address + offset, run)
                     env.write_log.append((beat_address, strobe))
             delay = env.rng.randint(*env.write_latency)
             self.responses.append((env.cycle + delay, resp))
@@ -286,6 +346,7 @@ class DualMemory:
 # the packets that the model sent. Only a packet marked as cut may end early,
 # and then with a closing beat.
 GRID_BEATS_PER_ATOM = 4
+QUIET_CYCLES        = 16
 GRID_CHARGE_SCALE   = 1 << 16
 
 
@@ -355,12 +416,15 @@ class SpreadTracingModel(model.VmdModel):
 
 
 class GridSink:
-    def __init__(self, env):
+    def __init__(self, env, patterns=False):
         self.env = env
         self.dut = env.dut
         self.rng = random.Random("grid sink %d" % env.seed)
+        self.patterns = patterns
         self.pattern = ready_high()
+        self.steady = 1
         self.ready = 1
+        self.edge_phase = None
         self.transfers = []
         self.packets = deque()
         self.pulled = 0
@@ -369,6 +433,8 @@ class GridSink:
         self.reset_before = False
         self.hold_after_last = False
         self.abandoned = []
+        self.last_valid = -1
+        self.idle_cycles = 0
         self.task = None
 
     def start(self):
@@ -378,20 +444,28 @@ class GridSink:
     # -------------------------------------------------------------------------
     # tready
     # -------------------------------------------------------------------------
+    def set_pattern(self, pattern, steady=None):
+        """New tready pattern; steady is its value if it never changes."""
+        if steady is None or steady != self.steady:
+            assert self.patterns, "tready patterns on the grid sink need make_env(..., grid_patterns=True)"
+        self.pattern = pattern
+        self.steady = steady
+
     def ready_high(self):
-        self.pattern = ready_high()
+        self.set_pattern(ready_high(), 1)
 
     def ready_low(self):
-        self.pattern = ready_low()
+        self.set_pattern(ready_low(), 0)
 
     def ready_random(self, probability):
-        self.pattern = ready_random(self.rng, probability)
+        self.set_pattern(ready_random(self.rng, probability))
 
     def ready_stretches(self, low=(16, 256), high=(16, 128)):
-        self.pattern = ready_stretches(self.rng, low, high)
+        self.set_pattern(ready_stretches(self.rng, low, high))
 
     def random_ready(self):
         """Draw one of the patterns for a test; returns its name for the log."""
+        assert self.patterns, "tready patterns on the grid sink need make_env(..., grid_patterns=True)"
         kind = self.rng.randrange(3)
         if kind == 0:
             self.ready_high()
@@ -406,16 +480,44 @@ class GridSink:
     # -------------------------------------------------------------------------
     # Cycle monitor
     # -------------------------------------------------------------------------
+    # Without patterns, tready stays high, and a cycle in which rst_n is high,
+    # m_axis_grid_tvalid is low and no beat is held changes nothing. The
+    # monitor then sleeps until either signal changes. A change in the
+    # timestep of a rising edge is sampled in that cycle, as every cycle is
+    # otherwise, and one between edges is sampled at the next edge. It waits
+    # for QUIET_CYCLES such cycles in a row first, because waking costs more
+    # than a few sampled cycles in the short gaps of a spread.
     async def monitor(self):
         dut = self.dut
+        clock_edge = RisingEdge(dut.clk)
+        reset = dut.rst_n
+        valid = dut.m_axis_grid_tvalid
+        tready = dut.m_axis_grid_tready
         while True:
-            await RisingEdge(dut.clk)
+            if self.quiet():
+                await First(reset.value_change, valid.value_change)
+                if int(get_sim_time("ps")) % CLOCK_PS == self.edge_phase:
+                    await ReadOnly()
+                    self.sample(self.ready)
+                    continue
+
+            await clock_edge
+            if self.edge_phase is None:
+                self.edge_phase = int(get_sim_time("ps")) % CLOCK_PS
             ready = int(next(self.pattern))
             if ready != self.ready:
-                dut.m_axis_grid_tready.value = ready
+                tready.value = ready
                 self.ready = ready
             await ReadOnly()
             self.sample(ready)
+
+    def quiet(self):
+        if self.last_valid != 0 or self.reset_before or self.held is not None:
+            self.idle_cycles = 0
+            return False
+        self.idle_cycles += 1
+        return (not self.patterns and self.edge_phase is not None and self.idle_cycles > QUIET_CYCLES
+                and self.ready == self.steady)
 
     def sample(self, ready):
         dut = self.dut
@@ -424,6 +526,7 @@ class GridSink:
         reset_before = self.reset_before
         self.reset_before = in_reset
         valid = known(dut.m_axis_grid_tvalid.value)
+        self.last_valid = valid
 
         # the edge that ended the last cycle sampled rst_n low
         if reset_before:
@@ -580,7 +683,8 @@ class StepInfo:
 
 
 class VmdEnv:
-    def __init__(self, dut, build="small", seed=None, backpressure=0.2, read_latency=READ_LATENCY):
+    def __init__(self, dut, build="small", seed=None, backpressure=0.2, read_latency=READ_LATENCY,
+                 grid_patterns=False):
         self.dut = dut
         self.build = build
         self.cfg = model.BUILDS[build]
@@ -610,8 +714,9 @@ class VmdEnv:
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
         self.ring = None
+        self.rise_phase = None
         self.set_backpressure(backpressure)
-        self.grid = GridSink(self)
+        self.grid = GridSink(self, grid_patterns)
 
         # Hold reset from time zero, so that the channel models never sample
         # the unknown values that the block drives before its first edge.
@@ -701,6 +806,7 @@ class VmdEnv:
         """
         dut = self.dut
         await RisingEdge(dut.clk)
+        self.rise_phase = int(get_sim_time("ps")) % CLOCK_PS
         self.grid.start()
         dut.rst_n.value = 0
         for _ in range(cycles):
@@ -898,7 +1004,7 @@ class VmdEnv:
                 return self.cycle - start
             remaining = timeout - (self.cycle - start)
             assert remaining > 0, "no irq within %d cycles" % timeout
-            await First(irq.value_change, ClockCycles(self.dut.clk, remaining))
+            await First(irq.value_change, EdgeCount(self.dut.clk, remaining, self.rise_phase))
             await RisingEdge(self.dut.clk)
 
     async def wait_status(self, predicate, timeout, what):

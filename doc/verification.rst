@@ -1622,6 +1622,14 @@ at ``-O0`` and which keep ``-O1``. The Verilator runtime is compiled at
 nor the optimization level changes the generated model, and each narrower
 access was checked to reach the same points in every module it serves.
 
+Before every assertion check the model asks the runtime whether the check and
+its pass or fail action are enabled, by a call that the compiler cannot
+inline. The coverage build rewrites each of these calls in the generated C++,
+whose arguments are constants, to an inline template in
+``dv/coverage_assert.h``. The template reads the same state of the runtime, so
+``$assertcontrol`` and ``+verilator+noassert`` still act on every check, and
+every assertion is checked as before. Section 6.4 gives its effect.
+
 Every module runs on ``SEED`` from its usual start state, and the counts of
 all modules are merged. A line or branch reached by any instance in any build
 counts as reached, so the figures cover both builds. The large build is run by
@@ -1725,6 +1733,29 @@ stage. Every line and branch of the spread unit is reached.
    ==========================================  ========  ==================  ===================
 
 Section 8 gives the run time of the continuous integration script.
+
+6.4 Model speed
+---------------
+
+The inline assertion-control queries of section 6 were measured on the small
+build's model, built once with them and once without them from the same
+sources, and run on ``SEED=1`` with the settings of ``make
+coverage-run-<module>``. Each pair of runs gave the same test results and byte-identical ``coverage.dat`` files.
+Counted by callgrind, which machine load does not change, the coverage run of
+``top_store`` took the instructions given in the following table.
+
+.. table:: Instructions of the coverage run of top_store
+
+   ==============================  ===============  ===============  ======
+   Part                            Runtime calls    Inline template  Change
+   ==============================  ===============  ===============  ======
+   model and Verilator runtime     6.08e9           4.21e9           -31%
+   whole run, Python included      26.75e9          24.89e9          -7%
+   ==============================  ===============  ===============  ======
+
+The fast code of the small build's model compiled in 103 s of processor time
+with the template and in 101 s without it, compiled one group after the other
+in turns.
 
 7. Sign-off
 ===========

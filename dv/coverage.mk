@@ -42,9 +42,15 @@ COVERAGE_CCACHE    := $(if $(shell command -v ccache),OBJCACHE=ccache)
 # of the time when grouped. Grouping leaves the model's code as it was.
 COVERAGE_GROUPS    := 8
 COVERAGE_VERILATOR := verilator --cc --exe --vpi --prefix Vtop -o Vtop --verilate-jobs 1 \
-  --output-groups $(COVERAGE_GROUPS) \
+  --output-groups $(COVERAGE_GROUPS) --compiler-include $(abspath dv/coverage_assert.h) \
   --assert --coverage-line --coverage-user --x-assign unique --x-initial unique \
   --timescale $(SIM_TIMESCALE) -Wno-fatal -Wno-lint -Wno-style
+
+# Every assertion check of a model first asks the runtime, by a call that the
+# compiler cannot inline, whether it is enabled. The calls are rewritten to an
+# inline template of dv/coverage_assert.h, which reads the same state of the
+# context.
+COVERAGE_ASSERT_INLINE := sed -i -e 's/vlSymsp->_vm_contextp__->assertCtlGet(\(VerilatedAssertCtlQuery::[A-Z_]*\), \([0-9]*\), \([0-9]*\))/VmdAssertControl::get<\1, \2, \3>(vlSymsp->_vm_contextp__)/g'
 
 # Modules with the same toplevel and sources share one model, named after the
 # first of them. A module with access of its own has a model of its own.
@@ -124,6 +130,7 @@ $(addprefix coverage-model-,$(COVERAGE_MODELS)): coverage-model-%: $(VENV_STAMP)
 	{ timeout $(COVERAGE_TIMEOUT) $(COVERAGE_VERILATOR) -Mdir obj --top-module $(call test_top,$*) $(call coverage_access,$*) \
 	    -LDFLAGS "-Wl,-rpath,$$library -L$$library -lcocotbvpi_verilator" \
 	    $(call test_sources,$*) "$$(cocotb-config --share)/lib/verilator/verilator.cpp" && \
+	  $(COVERAGE_ASSERT_INLINE) obj/Vtop*.cpp && \
 	  timeout $(COVERAGE_TIMEOUT) $(MAKE) --no-print-directory -C obj -f Vtop.mk $(call coverage_optimize,$*) $(COVERAGE_CCACHE); } \
 	  > build.log 2>&1 || status=$$?; \
 	rm -f obj/*.o obj/*.gch; \

@@ -1753,9 +1753,30 @@ Counted by callgrind, which machine load does not change, the coverage run of
    whole run, Python included      26.75e9          24.89e9          -7%
    ==============================  ===============  ===============  ======
 
+The two models were also run side by side on the same loaded machine, each
+module once on each model at the same time. A unit model, that of
+``force_pipe``, was built by ``make coverage-model-force_pipe`` both ways for
+the same comparison. The following table gives the processor time of the
+runs, as each job's ``seconds`` file records it.
+
+.. table:: Processor time of coverage runs side by side
+
+   =================  ==============  ================  ======
+   Module             Runtime calls   Inline template   Change
+   =================  ==============  ================  ======
+   ``force_pipe``     28 s            25 s              -11%
+   ``top_mix_fresh``  23 s            20 s              -13%
+   ``top_step``       31 s            26 s              -16%
+   ``top_reset``      59 s            52 s              -12%
+   ``top_halo``       140 s           125 s             -11%
+   ``top_abort``      51 s            44 s              -14%
+   ``top_errors``     90 s            76 s              -16%
+   all seven          422 s           368 s             -13%
+   =================  ==============  ================  ======
+
 The fast code of the small build's model compiled in 103 s of processor time
 with the template and in 101 s without it, compiled one group after the other
-in turns.
+in turns. The large build's model and the macro model were not measured.
 
 7. Sign-off
 ===========

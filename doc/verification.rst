@@ -1776,7 +1776,21 @@ runs, as each job's ``seconds`` file records it.
 
 The fast code of the small build's model compiled in 103 s of processor time
 with the template and in 101 s without it, compiled one group after the other
-in turns. The large build's model and the macro model were not measured.
+in turns. The large build's model was built by ``make
+coverage-model-top_build_decomp_large`` with all 16,601 queries rewritten, and
+``top_step_large`` passed on it, but it was not compared with a model without
+the template. The macro model was not measured.
+
+Two other settings were measured and left as they were. With the template in
+place, a small-build model whose fast code was compiled at ``-O2`` ran
+``top_halo``, ``top_errors`` and ``top_step`` side by side with the ``-O1``
+model in 194 s instead of 203 s, with identical coverage data, which is
+within the spread of such runs. Its fast code took 140 s to compile instead of
+83 s, compiled in turns as above, so the builds of the two small-build models
+and the large one would cost more than the runs gain. Compiling the Verilator
+runtime at ``-O2`` or ``-O3`` instead of ``-O1`` cut the share of the
+assertion-control call in a perf profile of ``top_step`` only from 12% to 10%
+or 9%, and the template removes that call.
 
 7. Sign-off
 ===========

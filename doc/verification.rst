@@ -1740,8 +1740,8 @@ Section 8 gives the run time of the continuous integration script.
 The inline assertion-control queries of section 6 were measured on the small
 build's model, built once with them and once without them from the same
 sources, and run on ``SEED=1`` with the settings of ``make
-coverage-run-<module>``. Each pair of runs gave the same test results and byte-identical ``coverage.dat`` files.
-Counted by callgrind, which machine load does not change, the coverage run of
+coverage-run-<module>``. Each pair of runs gave the same test results and
+byte-identical ``coverage.dat`` files. Counted by callgrind, which machine load does not change, the coverage run of
 ``top_store`` took the instructions given in the following table.
 
 .. table:: Instructions of the coverage run of top_store

@@ -1630,6 +1630,14 @@ at ``-O0`` and which keep ``-O1``. The Verilator runtime is compiled at
 nor the optimization level changes the generated model, and each narrower
 access was checked to reach the same points in every module it serves.
 
+Before every assertion check the model asks the runtime whether the check and
+its pass or fail action are enabled, by a call that the compiler cannot
+inline. The coverage build rewrites each of these calls in the generated C++,
+whose arguments are constants, to an inline template in
+``dv/coverage_assert.h``. The template reads the same state of the runtime, so
+``$assertcontrol`` and ``+verilator+noassert`` still act on every check, and
+every assertion is checked as before. Section 6.4 gives its effect.
+
 Every module runs on ``SEED`` from its usual start state, and the counts of
 all modules are merged. A line or branch reached by any instance in any build
 counts as reached, so the figures cover both builds. The large build is run by
@@ -1733,6 +1741,64 @@ stage. Every line and branch of the spread unit is reached.
    ==========================================  ========  ==================  ===================
 
 Section 8 gives the run time of the continuous integration script.
+
+6.4 Model speed
+---------------
+
+The inline assertion-control queries of section 6 were measured on the small
+build's model, built once with them and once without them from the same
+sources, and run on ``SEED=1`` with the settings of ``make
+coverage-run-<module>``. Each pair of runs gave the same test results and
+byte-identical ``coverage.dat`` files. Counted by callgrind, which machine load does not change, the coverage run of
+``top_store`` took the instructions given in the following table.
+
+.. table:: Instructions of the coverage run of top_store
+
+   ==============================  ===============  ===============  ======
+   Part                            Runtime calls    Inline template  Change
+   ==============================  ===============  ===============  ======
+   model and Verilator runtime     6.08e9           4.21e9           -31%
+   whole run, Python included      26.75e9          24.89e9          -7%
+   ==============================  ===============  ===============  ======
+
+The two models were also run side by side on the same loaded machine, each
+module once on each model at the same time. A unit model, that of
+``force_pipe``, was built by ``make coverage-model-force_pipe`` both ways for
+the same comparison. The following table gives the processor time of the
+runs, as each job's ``seconds`` file records it.
+
+.. table:: Processor time of coverage runs side by side
+
+   =================  ==============  ================  ======
+   Module             Runtime calls   Inline template   Change
+   =================  ==============  ================  ======
+   ``force_pipe``     28 s            25 s              -11%
+   ``top_mix_fresh``  23 s            20 s              -13%
+   ``top_step``       31 s            26 s              -16%
+   ``top_reset``      59 s            52 s              -12%
+   ``top_halo``       140 s           125 s             -11%
+   ``top_abort``      51 s            44 s              -14%
+   ``top_errors``     90 s            76 s              -16%
+   all seven          422 s           368 s             -13%
+   =================  ==============  ================  ======
+
+The fast code of the small build's model compiled in 103 s of processor time
+with the template and in 101 s without it, compiled one group after the other
+in turns. The large build's model was built by ``make
+coverage-model-top_build_decomp_large`` with all 16,601 queries rewritten, and
+``top_step_large`` passed on it, but it was not compared with a model without
+the template. The macro model was not measured.
+
+Two other settings were measured and left as they were. With the template in
+place, a small-build model whose fast code was compiled at ``-O2`` ran
+``top_halo``, ``top_errors`` and ``top_step`` side by side with the ``-O1``
+model in 194 s instead of 203 s, with identical coverage data, which is
+within the spread of such runs. Its fast code took 140 s to compile instead of
+83 s, compiled in turns as above, so the builds of the two small-build models
+and the large one would cost more than the runs gain. Compiling the Verilator
+runtime at ``-O2`` or ``-O3`` instead of ``-O1`` cut the share of the
+assertion-control call in a perf profile of ``top_step`` only from 12% to 10%
+or 9%, and the template removes that call.
 
 7. Sign-off
 ===========

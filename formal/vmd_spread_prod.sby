@@ -42,12 +42,14 @@ column: depth 9
 cover: depth 9
 
 [engines]
+# The column tasks hold the state in bit vectors rather than uninterpreted
+# functions (--stbv). Only the encoding changes, and Yices needs less time.
 row_bound: smtbmc bitwuzla
 point_bound: smtbmc bitwuzla
 row_value: smtbmc yices
 point_value: smtbmc yices
 rows: smtbmc yices
-column: smtbmc yices
+column: smtbmc --stbv yices
 cover: smtbmc yices
 
 [script]

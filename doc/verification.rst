@@ -1157,6 +1157,26 @@ proved it after 116 s. The table gives the times of the
 Bitwuzla, which passed. Bitwuzla took 34 s for credit_p4 against 40 s with
 Yices, too small a gain to change that task.
 
+The four column tasks of ``vmd_spread_prod`` give the smtbmc engine
+``--stbv``, so the SMT-LIB model holds the state in bit vectors rather than in
+uninterpreted functions. The design, properties and depth are unchanged, and
+the only solver call that takes time is the check of the filled state in the
+last step. Run side by side with the old setting, two tasks at a time on a
+loaded machine, column_0 took 101 s of processor time against 118 s and
+column_1 112 s against 187 s. With the
+``make formal-vmd_spread_prod-column_<n>`` targets run in both trees, column_2
+took 97 s against 130 s and column_3 73 s against 82 s. Other engines were
+tried on column_0 without the option. Bitwuzla and Boolector were stopped
+without an answer after 268 s and 205 s of wall time, where Yices had taken
+155 s, and btormc and ABC's bmc3 were stopped in the last step after 149 s and
+134 s, so none was shown to be faster. Yices was slower than Bitwuzla on
+point_bound (still running after 228 s against 142 s) and on entries_b4 (still
+running after 228 s against 103 s), and ``--stbv`` did not help Bitwuzla on
+point_bound (128 s against 116 s), so those tasks are unchanged. The table
+gives the column tasks' processor times from ``make formal JOBS=2`` after the
+change, in which all 38 tasks passed and took 1,392 s of processor time on a
+loaded machine.
+
 .. table:: Proof tasks
 
    =================================  ==========  ==================  =====================================  ========
@@ -1189,7 +1209,7 @@ Yices, too small a gain to change that task.
    vmd_spread_prod row_value          12          smtbmc, Yices       proved to depth 5                      0
    vmd_spread_prod point_value        12          smtbmc, Yices       proved to depth 8                      3
    vmd_spread_prod rows               12          smtbmc, Yices       proved to depth 9                      27
-   vmd_spread_prod column_0 to _3     12          smtbmc, Yices       proved to depth 9, one task each       82 to 165
+   vmd_spread_prod column_0 to _3     12          smtbmc, Yices       proved to depth 9, one task each       57 to 98
    vmd_spread_prod cover              12          smtbmc, Yices       all covers reached                     0
    vmd_spread_calc operands           12          smtbmc, Bitwuzla    proved to depth 26                     62
    vmd_spread_calc flow               12          smtbmc, Bitwuzla    proved to depth 26                     3
@@ -1575,6 +1595,17 @@ table gives, and 429 s and 580 s in the present one. ``make mutants JOBS=2``
 then passed all 54 rows in 652 s of wall time on the same machine, and its
 jobs took 1,169 s of processor time, 503 s of them in the M24 proof and 150 s
 in the 44 test runs.
+
+A cheaper form of the M24 proof was sought and not found. Run by ``make
+mutants-prove-M24`` on a loaded machine, the proof took 768 s of processor
+time and 864 s of wall time. The FIFO piece took 256 s of pdr, and the other
+477 pieces took about one second each. Fewer and larger pieces cost more.
+With the whole unit as one piece, the preparation of the model alone took
+about six minutes before pdr began, and with one piece for each bank, pdr on
+the first bank had not finished after 70 s. K-induction with Yices at depth
+6 did not prove the FIFO piece.
+eqy's ``sat`` strategy was not used, for the reason given above. The job is
+unchanged.
 
 After the fix of DR-V1, M58 and M59 were run alone with ``make
 mutants-test-M58`` and ``make mutants-test-M59``. Both were killed in

@@ -30,9 +30,9 @@ The grid-unit sink checks ``m_axis_grid`` at the end of every cycle in which
 it could see something new. With ``tready`` held high, a cycle in which
 ``rst_n`` is high, ``tvalid`` is low and no beat waits has nothing to check,
 so after 16 such cycles in a row the sink waits for a change of ``rst_n`` or
-``tvalid`` and samples the cycle in which it comes. A test that drives ``tready`` high, low, at
-random or in stretches asks for a sink that wakes in every cycle
-(``grid_patterns``), and a pattern set without it fails the test.
+``tvalid`` and samples the cycle in which it comes. A test that drives
+``tready`` high, low, at random or in stretches asks for a sink that wakes in
+every cycle (``grid_patterns``), and a pattern set without it fails the test.
 
 A test case that fails and is listed in the Known Issues stays in the suite.
 ``dv/tests/known_failures.txt`` names it with its item, and the results
@@ -1780,8 +1780,8 @@ The inline assertion-control queries of section 6 were measured on the small
 build's model, built once with them and once without them from the same
 sources, and run on ``SEED=1`` with the settings of ``make
 coverage-run-<module>``. Each pair of runs gave the same test results and
-byte-identical ``coverage.dat`` files. Counted by callgrind, which machine load does not change, the coverage run of
-``top_store`` took the instructions given in the following table.
+byte-identical ``coverage.dat`` files. Counted by callgrind, which machine
+load does not change, the coverage run of ``top_store`` took the instructions given in the following table.
 
 .. table:: Instructions of the coverage run of top_store
 

@@ -42,20 +42,20 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
                                                          it
-   K16   continuous integration takes 96 minutes on two  a clean-clone run of ``.ci/run`` pinned to two cores passed in
-         cores, and its processor time is 78% of         96 minutes, close to the 100 minutes aimed at and inside the
-         release 1.5's, not half                         two-hour limit (Verification, section 8.3). The jobs of release
-                                                         1.5 took 12,657 s of processor time and take 9,899 s now,
-                                                         measured one after the other on six cores of one machine, and
-                                                         the random rings add 901 s, 10,800 s in all. Mutant runs and
-                                                         coverage models were cut by 39% to 53% and proof tasks by 10%,
-                                                         but the test modules and coverage runs, two thirds of the total,
-                                                         only by 4% to 10%. Their time lies in the simulator's evaluation
-                                                         of the design and of the assertions of the bound checkers, of
-                                                         which only the force pipeline's were made cheaper. The
-                                                         descriptor engine and DMA checkers, with about 180 assertions,
-                                                         and the testbench's per-cycle tasks, which measured 4% as
-                                                         trigger callbacks, are the next candidates
+   K16   continuous integration takes 91 minutes on two  a clean-clone run of ``.ci/run`` pinned to two cores passed in
+         cores, and its processor time is 88% of         91 minutes, inside the 100 minutes aimed at and the two-hour limit
+         release 1.5's, not half                         (Verification, section 8.3). Side by side on three cores each,
+                                                         ``make check`` of release 1.5 took 12,347 s of processor time and
+                                                         that of the current tree 10,877 s, of which the random rings take
+                                                         950 s, so the jobs of release 1.5 take 80% of their old time. Two
+                                                         rounds of cuts brought coverage models, mutant jobs, proof tasks
+                                                         and coverage runs down by 18% to 55%, but the test modules on the
+                                                         simulator, 41% of the total, only by 5%. Their time lies in the
+                                                         simulator's evaluation of the design and of the bound checkers'
+                                                         assertions. Rewriting the checkers whose operands are at most one
+                                                         cycle old into registers and one-bit compares gained nothing
+                                                         measurable, so the halving would need fewer assertion evaluations
+                                                         or a faster simulator, and neither is planned
    K17   the reference model keeps the fraction sign     the Interface Specification clears the sign of a zero component
          of a component whose distance is zero           and the RTL follows it. No force, energy or virial depends on it,
                                                          so no test can see the difference

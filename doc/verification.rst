@@ -2339,6 +2339,73 @@ Issues, K16). An earlier clean-clone run of release 1.5 with eight jobs on an
 idle eight-core machine took 21,495 s, since the processor time of a job
 grows with the number of jobs beside it.
 
+A second round of cuts followed, again without dropping any check:
+
+* The coverage models read the runtime's assertion-control state inline
+  instead of calling it before every assertion check (sections 6 and 6.4).
+* The testbench freezes the objects of its imports out of the garbage
+  collector's scans, lets the grid-unit sink sleep through idle cycles
+  (section 1), writes each beat of the memory model as runs of strobed bytes,
+  and times out the wait for an interrupt with one timer. The logs of the
+  changed modules are the same as before apart from wall time.
+* The column tasks of the charge spread proofs hold their state in bit
+  vectors (section 4.2).
+
+Rewrites of the remaining checkers were tried and not taken. The DMA,
+primitive, engine, list streamer, register, reduction, scatter, bank and
+gather scheduler checkers were rewritten with registers and one-bit compares
+in place of their stable and past values, and the rewrites were run side by
+side with the current checkers. None gave a change beyond the spread of such
+runs (``top_step``, nine pairs: 626 s against 633 s of processor time), since
+the wide operands of these checkers are at most one cycle old, where those of
+the force pipeline's were deep histories. Replacing these checkers by empty
+modules, as an experiment only, showed that they take about a tenth to a fifth
+of ``top_step``.
+
+The old and the new tree were then run side by side in clean clones, with an
+empty ``HOME`` and ``CI=true``, on one eight-core machine: ``make check`` of
+each pinned to three cores, and ``.ci/run`` of the new tree pinned to the two
+others, all three started together. The new tree's ``make check`` ended after
+62 minutes and the old tree's after 70, and the two-core run was alone for its
+last 20 minutes. The following table gives the runs.
+
+.. table:: Runs of the second round of cuts
+
+   =====================================  =====  ========  =============  ======
+   Run                                    Cores  Time (s)  Processor (s)  Result
+   =====================================  =====  ========  =============  ======
+   ``make check``, release 1.5 (932d4dd)  3      4,206     12,347         passed
+   ``make check``, new tree (bdbf773)     3      3,699     10,877         passed
+   ``.ci/run``, new tree (bdbf773)        2      5,433     10,637         passed
+   =====================================  =====  ========  =============  ======
+
+The two-core run took 91 minutes, 5,405 s of them in the jobs of ``make
+check``. Every run passed every test case (391 in the old tree and 404 in the
+new, with the full-box cases skipped), reached 99.5% of lines, 99.0% of
+branches and 195 of 195 cover points, passed 38 proof tasks and accounted for
+every mutant row. The following table gives the processor time of the jobs of
+the two three-core runs by kind.
+
+.. table:: Processor time by kind of job, three-core runs
+
+   ================  ========  ========  ===============  ===================
+   Jobs              Old (s)   New (s)   Random rings     Change of old jobs
+   ================  ========  ========  ===============  ===================
+   test modules      4,120     4,463     554              -5%
+   coverage runs     2,684     2,600     396              -18%
+   coverage models   2,054     1,197                      -42%
+   mutant proofs     1,784     1,340                      -25%
+   mutant test runs  347       157                        -55%
+   proof tasks       1,358     1,120                      -18%
+   all jobs          12,347    10,877    950              -20%
+   ================  ========  ========  ===============  ===================
+
+The target of half the processor time of release 1.5 is missed after both
+rounds. The new tree takes 88% of the old tree's processor time, and the jobs
+of the old tree take 80% of it. The test modules on the simulator, now 41% of
+the total, gained least, because their time lies in the simulator's
+evaluation of the design and of the bound checkers (Known Issues, K16).
+
 The runs before these cuts are given below.
 
 One clean-clone run of ``.ci/run`` with an empty ``HOME`` and ``CI=true`` was

@@ -2377,10 +2377,12 @@ last 20 minutes. The following table gives the runs.
    ``make check``, release 1.5 (932d4dd)  3      4,206     12,347         passed
    ``make check``, new tree (bdbf773)     3      3,699     10,877         passed
    ``.ci/run``, new tree (bdbf773)        2      5,433     10,637         passed
+   ``.ci/run``, new tree (bdbf773), idle  8      1,388     10,370         passed
    =====================================  =====  ========  =============  ======
 
 The two-core run took 91 minutes, 5,405 s of them in the jobs of ``make
-check``. Every run passed every test case (391 in the old tree and 404 in the
+check``. The eight-core run was made after the others, alone on the idle
+machine, and took 23 minutes. Every run passed every test case (391 in the old tree and 404 in the
 new, with the full-box cases skipped), reached 99.5% of lines, 99.0% of
 branches and 195 of 195 cover points, passed 38 proof tasks and accounted for
 every mutant row. The following table gives the processor time of the jobs of

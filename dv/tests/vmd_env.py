@@ -424,7 +424,6 @@ class GridSink:
         self.pattern = ready_high()
         self.steady = 1
         self.ready = 1
-        self.edge_phase = None
         self.transfers = []
         self.packets = deque()
         self.pulled = 0
@@ -496,14 +495,12 @@ class GridSink:
         while True:
             if self.quiet():
                 await First(reset.value_change, valid.value_change)
-                if int(get_sim_time("ps")) % CLOCK_PS == self.edge_phase:
+                if int(get_sim_time("ps")) % CLOCK_PS == self.env.rise_phase:
                     await ReadOnly()
                     self.sample(self.ready)
                     continue
 
             await clock_edge
-            if self.edge_phase is None:
-                self.edge_phase = int(get_sim_time("ps")) % CLOCK_PS
             ready = int(next(self.pattern))
             if ready != self.ready:
                 tready.value = ready
@@ -516,8 +513,7 @@ class GridSink:
             self.idle_cycles = 0
             return False
         self.idle_cycles += 1
-        return (not self.patterns and self.edge_phase is not None and self.idle_cycles > QUIET_CYCLES
-                and self.ready == self.steady)
+        return not self.patterns and self.idle_cycles > QUIET_CYCLES and self.ready == self.steady
 
     def sample(self, ready):
         dut = self.dut

@@ -250,16 +250,22 @@ The following table lists the registers.
 ``STATUS.BUSY`` stays set while the ring is stopped with the failing descriptor
 still handed over. ``ATOM_COUNT`` takes
 the new count when LOAD_ATOMS starts, and the atoms' load-valid bit is clear
-until the load ends. Unused register bits read as zero, and address bits 1:0
-of an access are ignored.
+until the load ends. In the same way, the bit of a kernel slot is clear while
+a LOAD_TABLE loads that slot, and the type-table bit while a LOAD_TYPES runs.
+Unused register bits read as zero, and address bits 1:0 of an access are
+ignored.
 
-Counters are 32 bits wide and saturate at their maximum. ``CNT_GAP_MAX`` holds
+Counters are 32 bits wide and saturate at their maximum. ``COMPLETED`` and
+``RUNS_STARTED`` wrap modulo 2^32, and ``CNT_CTRL`` leaves them.
+``CNT_GAP_MAX`` holds
 the longest stretch of consecutive cycles without an issued pair between two
 issued pairs that belong to one RUN_PAIRS or to RUN_PAIRS descriptors that
 follow each other in the ring with ``STATUS.BUSY`` set throughout. It covers
 the gap between back-to-back runs as well as stalls inside one run. The
 pipeline utilization of a run is ``CNT_ISSUE / (pipelines x CNT_RUN)`` with the
-counters cleared before the run.
+counters cleared before the run. A pipeline-cycle counts in at most one of
+``CNT_ISSUE`` and the three stall counters, and some count in none, so their
+sum need not equal pipelines x ``CNT_RUN``.
 
 ``ENERGY_LO`` and ``ENERGY_HI`` hold the energy total. Each STORE_FORCES adds
 the pipelines' sums into it before writing its trailer, and a STORE_FORCES
@@ -396,8 +402,9 @@ once. Reads are whole 64-byte beats, so a beat whose upper descriptor was
 handed over later is read again. Writing ``RING_BASE`` or ``RING_SIZE`` while
 ``STATUS.BUSY`` is set has undefined results. ``RING_SIZE`` reads as written,
 and the ring uses the value rounded down to an even number and limited to 2 to
-65,536. ``RING_SIZE`` is 17 bits wide, and ``RING_HEAD`` and ``RING_TAIL`` are
-16 bits wide.
+65,536. ``RING_HEAD`` and ``RING_TAIL`` are 16 bits wide. ``RING_HEAD`` moves
+past a descriptor when the descriptor is taken, and past a RUN_PAIRS when the
+run starts.
 
 5.2 Format
 ----------
@@ -617,9 +624,9 @@ ignores the words past the end of the list in its last beat. A half neighbor
 list names each pair once, and a pair may also be listed as (j, i) with exactly
 negated results. An i or j index at or past ``ATOM_COUNT``, a first header word
 whose class is not 3, a j entry with class 3, or counts that do not add up
-(a list that runs past ``npairs``, or lists left when the words run out) stop
-the ring. An index equal to its own list's i index is treated as any other
-pair and gives r^2 = 0.
+(a list that runs past ``npairs``, lists left when the words run out, or words
+left after the last list) stop the ring. An index equal to its own list's i
+index is treated as any other pair and gives r^2 = 0.
 
 6.5 Force record and trailer
 ----------------------------
@@ -1152,11 +1159,12 @@ descriptors completed since the previous FENCE is kept through an error stop
 and an abort, so the first FENCE of the next ring also adds the descriptors
 that completed before the stop.
 
-SPREAD_CHARGES follows its own rule, given in section 8.7. It waits only for
-earlier LOAD_ATOMS and BUILD_LIST descriptors and for room in the spread
-unit, and only LOAD_ATOMS, BUILD_LIST and FENCE wait for it. A RUN_PAIRS may
-overlap the RUN_PAIRS before it as if the SPREAD_CHARGES descriptors between
-them were not in the ring. A SPREAD_CHARGES is completed when its last beat
+SPREAD_CHARGES follows its own rule, given in section 8.7. It is taken in
+ring order, once every descriptor before it has been taken, and then waits for
+earlier LOAD_ATOMS and BUILD_LIST descriptors and for room in the spread unit.
+Only LOAD_ATOMS, BUILD_LIST and FENCE wait for it. A RUN_PAIRS may overlap the
+RUN_PAIRS before it as if the SPREAD_CHARGES descriptors between them were not
+in the ring. A SPREAD_CHARGES is completed when its last beat
 has been transferred.
 
 8.2 Meeting points
@@ -1340,12 +1348,17 @@ miss pairs or hold wrong ones:
 
 The spread unit holds at most two SPREAD_CHARGES, the one whose beats it is
 sending and one queued, each with its own ``first``, ``count`` and sampled
-``SPREAD_GRID``, and sends them in ring order. A SPREAD_CHARGES is taken, and
-its checks made, once every earlier LOAD_ATOMS and BUILD_LIST has completed and
-the unit holds fewer than two. Runs, stores, exports, imports and table loads
-in flight do not hold it back, and no later descriptor other than LOAD_ATOMS,
-BUILD_LIST and FENCE waits for it. The atoms therefore cannot change while
-they are spread.
+``SPREAD_GRID``, and sends them in ring order. Descriptors are taken in ring
+order, so a SPREAD_CHARGES waits until every descriptor before it has been
+taken, and an earlier descriptor that waits also holds it back. The
+SPREAD_CHARGES is then taken, and its checks made, once every earlier
+LOAD_ATOMS and BUILD_LIST has completed and the unit holds fewer than two.
+Runs, stores, exports, imports and table loads in flight do not hold it back,
+with one exception. A SPREAD_CHARGES with fourteen or more RUN_PAIRS and
+SPREAD_CHARGES descriptors between it and an earlier RUN_PAIRS is not taken
+before the last pair of that run has issued. No later descriptor other than
+LOAD_ATOMS, BUILD_LIST and FENCE waits for a SPREAD_CHARGES. The atoms
+therefore cannot change while they are spread.
 
 The unit reads the atom records only in bank cycles in which the force
 pipelines read no record from that bank, so a RUN_PAIRS never waits for it
@@ -1437,7 +1450,9 @@ failing one completes, so when two errors occur, the one of the earlier
 descriptor is reported. An AXI error on a list read names the RUN_PAIRS whose
 list was being read, also when that list was read ahead while earlier runs
 were still in flight. Such a run, and a RUN_PAIRS after it, may have started
-before the error response arrived, because lists are read ahead. A run that
+before the error response arrived, because lists are read ahead. A run whose
+list fails a check of section 6.4 has started, and the RUN_PAIRS after it may
+have. No entry at or after the failing list word issues. A run that
 started counts in ``RUNS_STARTED`` and its pairs issued before the stop keep
 their contributions, but neither run counts as completed. A failed descriptor read may report an earlier
 descriptor of the same read. A table or atom load cut short is
@@ -1482,15 +1497,22 @@ an error, clears the force accumulators, the energy and virial totals, the
 group sums,
 ``ERR_CAUSE``, ``ERR_ADDR`` and ``STATUS.STOPPED``, sets ``IRQ_STATUS`` bit 2 and
 returns to idle. Ring registers written while ``ABORT_BUSY`` is set are kept and
-honoured once it clears. The beats of a write burst already addressed when the
-abort arrives are sent with their strobes low, except that a beat already
-presented is held unchanged until it is accepted.
+honoured once it clears.
 
-An abort stops the spread unit's reads at once and drops its queued
-SPREAD_CHARGES and every beat not yet presented on ``m_axis_grid``. A beat
-already presented stays valid until it is transferred. When a packet is then
-open, the unit presents one closing beat (section 6.10) with ``tlast`` and the
-abort bit set. A packet is open when at least one of its beats has been
+The write to ``CTRL`` is accepted in the cycle of the later of its address and
+data transfers, or in the cycle in which the response of the previous register
+write is transferred when that comes later. The write bursts in progress are
+completed, and every write beat presented for the first time four or more
+cycles after the write is accepted has its strobes low. A beat presented
+earlier is held unchanged until it is transferred.
+
+The abort reaches the spread unit two cycles after the write is accepted. It
+stops the unit's reads and drops its queued SPREAD_CHARGES and every beat not
+yet presented on ``m_axis_grid``, so no beat other than a closing beat is
+presented for the first time three or more cycles after the write is accepted.
+A beat already presented stays valid until it is transferred. When a packet is
+then open, the unit presents one closing beat (section 6.10) with ``tlast`` and
+the abort bit set. A packet is open when at least one of its beats has been
 transferred and its beat with ``tlast`` has not. The abort ends only after
 the closing beat has been transferred, so the grid unit always sees the
 packet end. An abort between two packets sends no closing beat.

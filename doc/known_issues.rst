@@ -173,8 +173,4 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
                                                          under another name and its seed is not the one its comment
                                                          gives. The mixed and fault rings take the run seed from the
                                                          environment instead
-   K51   the Interface Specification does not say how    sections 8.6 and 8.8 ask firmware not to write the build
-         firmware sees that a descriptor has been taken  registers or ``SPREAD_GRID`` until the descriptor before has
-                                                         been taken. The random rings wait until ``RING_HEAD`` reaches
-                                                         the tail, and for run registers also for ``RUNS_STARTED``
    ====  ==============================================  ================================================================

@@ -101,6 +101,18 @@ split_net type_wr_valid      1000  {vmd_dma.type_wr_valid vmd_force_pipe.type_wr
 split_net yload_done          950  {vmd_dma.yload_done vmd_desc_engine.yload_done}
 split_net yload_req_ready     900  {vmd_dma.yload_req_ready vmd_desc_engine.yload_req_ready}
 
+# Valid, done and idle signals gated by the reset, which passes through the
+# unit within the cycle. The unit layouts gave them 600 to 650 ps.
+split_net bwr_data_valid      750  {vmd_list_builder.bwr_data_valid vmd_dma.bwr_data_valid}
+split_net imp_done            750  {vmd_halo_import.done vmd_desc_engine.imp_done}
+split_net imp_err_valid       750  {vmd_halo_import.err_valid vmd_desc_engine.imp_err_valid}
+split_net itot_valid          750  {vmd_force_pipe.itot_valid vmd_scatter.itot_valid}
+split_net lb_done             750  {vmd_list_builder.done vmd_desc_engine.lb_done}
+split_net lb_err_valid        750  {vmd_list_builder.err_valid vmd_desc_engine.lb_err_valid}
+split_net list_err_valid      750  {vmd_list_streamer.list_err_valid vmd_desc_engine.list_err_valid}
+split_net spr_job_ready       750  {vmd_spread.job_ready vmd_desc_engine.spr_job_ready}
+split_net stream_idle         750  {vmd_list_streamer.stream_idle vmd_desc_engine.stream_idle}
+
 # Feed-throughs of other inputs
 split_net fifo_pop           1200  {vmd_gather_sched.fifo_pop vmd_list_streamer.fifo_pop}
 split_net spr_abort           650  {vmd_desc_engine.spr_abort vmd_spread.abort}
@@ -124,7 +136,6 @@ split_net lb_idle             900  {vmd_list_builder.idle vmd_desc_engine.lb_idl
 split_net list_data           700  {vmd_dma.list_data vmd_list_streamer.list_data}
 split_net scatter_idle        700  {vmd_scatter.scatter_idle vmd_desc_engine.scatter_idle}
 split_net spr_idle            700  {vmd_spread.idle vmd_desc_engine.spr_idle}
-split_net stream_idle         600  {vmd_list_streamer.stream_idle vmd_desc_engine.stream_idle}
 split_net table_wr_data       550  {vmd_dma.table_wr_data vmd_force_pipe.table_wr_data}
 split_net type_wr_data        750  {vmd_dma.type_wr_data vmd_force_pipe.type_wr_data}
 
@@ -134,7 +145,8 @@ split_net scatter_sdata_data 1250  {vmd_scatter.sdata_data}
 split_net scatter_sdata_strb 1250  {vmd_scatter.sdata_strb}
 split_net sdata_data         1450  {vmd_dma.sdata_data}
 split_net sdata_strb         1450  {vmd_dma.sdata_strb}
-split_net sdata_valid         600  {vmd_dma.sdata_valid}
+split_net scatter_sdata_valid 800  {vmd_scatter.sdata_valid}
+split_net sdata_valid         900  {vmd_dma.sdata_valid}
 split_net sdata_ready         900  {vmd_dma.sdata_ready vmd_reduce.gdata_ready}
 split_net scatter_sdata_ready 1000 {vmd_scatter.sdata_ready}
 split_net itot_pop           1100  {vmd_gather_sched.itot_pop}

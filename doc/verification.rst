@@ -563,7 +563,8 @@ table.
    ``top_triclinic_large``       the step on the rhombic dodecahedron on the large build
    ``top_order``                 bit-identical forces across list orderings, splits and backpressure seeds
    ``top_overlap``               store between runs, registers rewritten per run, alternating i types
-   ``top_perf``                  utilization and idle gaps of back-to-back runs
+   ``top_perf``                  ``CNT_GAP_MAX`` of four back-to-back runs, which hold half of one list, so
+                                 their utilization is printed without its target
    ``top_corners``               one bank, same j everywhere, boundary, exact cutoff, coincident atoms,
                                  empty and one-entry lists, accumulator overflow, scalar saturation
    ``top_abort``                 abort in the middle of a list then a step, abort then a new ring at once
@@ -685,6 +686,19 @@ table.
                                  NOT_LOADED, an abort in mid-run, an abort at a random cycle and a reset in
                                  mid-spread on the large build (seed 7005)
    ============================  ============================================================================
+
+A missed utilization or idle-gap target fails the case that measures it.
+Utilization of at least 85% is required of the steps of ``top_step``,
+``top_step_large``, ``top_triclinic_step`` and ``top_triclinic_large`` on the
+reduced and the full boxes, of the run of the full box's built list in
+``top_build_full`` and ``top_build_full_large``, of the four runs with groups
+in ``top_groups`` and of the full-box runs with groups in ``top_groups_full``
+and ``top_groups_full_large``. ``CNT_GAP_MAX`` of at most 64 cycles is required
+of the back-to-back runs of ``top_perf``, ``top_triclinic``, ``top_spread`` and
+``top_groups`` and of the full-box runs with groups. Where a target is stated
+for other runs, the figure is printed with the reason instead. This holds for
+the utilization of the reduced box's built list and of parts of a list, and
+for ``CNT_GAP_MAX`` of a lone RUN_PAIRS.
 
 The fault rings of the four ``top_mix_faults`` modules draw every ring from
 the case's own seed alone, which each case logs. Their clean rings draw

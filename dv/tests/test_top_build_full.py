@@ -79,11 +79,10 @@ async def measured_build(env, system, grid, list_cutoff, cutoff, label, full=Fal
     built = stores[0]
     assert counters["CNT_ISSUE"] == nlist.npairs, "CNT_ISSUE %d for %d pairs" % (counters["CNT_ISSUE"],
                                                                                  nlist.npairs)
-    if full:
-        vmd_env.report_targets(env, "%s, built list" % label, counters)
-    else:
-        env.log.info("%s, built list: utilization %.1f%% (target %.0f%% for the 4,096-atom box)", label,
-                     100 * env.utilization(counters), 100 * vmd_env.UTILIZATION_TARGET)
+    unapplied = {"gap": vmd_env.SINGLE_RUN}
+    if not full:
+        unapplied["utilization"] = "the target is stated for the 4,096-atom box"
+    vmd_env.check_targets(env, "%s, built list" % label, counters, unapplied)
     assert built.forces.sum(axis=0).tolist() == [0, 0, 0], "forces of the built list do not sum to zero"
     assert not built.overflow.any()
     if full:

@@ -142,9 +142,7 @@ async def random_groups_back_to_back_runs(dut):
     counters = await env.read_counters()
     assert used_pairs(sums) == list(range(numeric.GROUP_PAIRS))
     assert counters["CNT_ISSUE"] == nlist.npairs
-    utilization = vmd_env.report_targets(env, "random groups, four runs", counters)
-    assert counters["CNT_GAP_MAX"] <= vmd_env.GAP_TARGET, "CNT_GAP_MAX %d" % counters["CNT_GAP_MAX"]
-    assert utilization >= vmd_env.UTILIZATION_TARGET, "utilization %.3f" % utilization
+    vmd_env.check_targets(env, "random groups, four runs", counters)
     await env.finish()
 
 

@@ -88,8 +88,8 @@ async def groups_against_plain(env, atoms, seed, label, pairs=None, utilization_
 
     Each run with groups must give the forces, energy, virial, counters and
     cycles of the run without and group sums within the float64 target, and
-    with utilization_target keep the utilization target, which is stated for
-    the whole 4,096-atom box. Returns the utilization of each.
+    with utilization_target meet the utilization and gap targets, which are
+    stated for the whole 4,096-atom box. Returns the utilization of each.
     """
     wall = time.time()
     box, nlist, table_set = vmd_env.water_case(atoms, seed)
@@ -116,12 +116,11 @@ async def groups_against_plain(env, atoms, seed, label, pairs=None, utilization_
         same_timing(plain, grouped, name)
         assert grouped.counters["CNT_ISSUE"] == nlist.npairs
         if utilization_target:
-            utilization = vmd_env.report_targets(env, name, grouped.counters)
-            assert utilization >= vmd_env.UTILIZATION_TARGET, "%s: utilization %.3f" % (name, utilization)
+            utilization = vmd_env.check_targets(env, name, grouped.counters)
         else:
-            utilization = env.utilization(grouped.counters)
-            env.log.info("%s: utilization %.1f%% of part of a list, the target is stated for a whole run", name,
-                         100 * utilization)
+            utilization = vmd_env.check_targets(env, name, grouped.counters, {
+                "utilization": "part of a list, and the target is stated for a whole run",
+                "gap": vmd_env.SINGLE_RUN})
         vmd_env.group_float_check(grouped_box, nlist, table_set, grouped.sums, env.log, name)
         env.log.info("%s: %d cycles, the same as without groups, group pairs %s", name, grouped.cycles,
                      used_pairs(grouped.sums))

@@ -39,6 +39,7 @@ async def utilization_back_to_back(dut):
     counters = await env.read_counters()
     env.check_stores()
     assert counters["CNT_ISSUE"] == npairs, "CNT_ISSUE %d for %d pairs" % (counters["CNT_ISSUE"], npairs)
-    vmd_env.report_targets(env, "four back-to-back runs of %d pairs" % (npairs // 4), counters)
+    vmd_env.check_targets(env, "four back-to-back runs of %d pairs" % (npairs // 4), counters,
+                          {"utilization": "the runs hold half of one list, and the target is stated for whole runs"})
     await env.check_registers()
     await env.finish()

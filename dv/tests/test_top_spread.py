@@ -478,8 +478,8 @@ async def run_spread_run_gap(dut):
     env.log.info("run, spread, run: CNT_GAP_MAX %d (at most %d), CNT_ISSUE %d", counters["CNT_GAP_MAX"],
                  vmd_env.GAP_TARGET, counters["CNT_ISSUE"])
     assert counters["CNT_ISSUE"] == npairs
-    assert counters["CNT_GAP_MAX"] <= vmd_env.GAP_TARGET, "CNT_GAP_MAX %d between the runs" % counters[
-        "CNT_GAP_MAX"]
+    assert counters["CNT_GAP_MAX"] <= vmd_env.GAP_TARGET, "CNT_GAP_MAX %d between the runs, target at most %d" % (
+        counters["CNT_GAP_MAX"], vmd_env.GAP_TARGET)
     await env.check_registers()
     await env.finish()
 

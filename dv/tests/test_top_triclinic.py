@@ -601,7 +601,8 @@ async def finish_runs(env, box_case, parts):
     check_box_mattered(env, parts)
     counters = await env.read_counters()
     assert counters["CNT_ISSUE"] == sum(p.npairs for p in parts), "CNT_ISSUE %d" % counters["CNT_ISSUE"]
-    assert counters["CNT_GAP_MAX"] <= vmd_env.GAP_TARGET, "CNT_GAP_MAX %d between the runs" % counters["CNT_GAP_MAX"]
+    assert counters["CNT_GAP_MAX"] <= vmd_env.GAP_TARGET, "CNT_GAP_MAX %d between the runs, target at most %d" % (
+        counters["CNT_GAP_MAX"], vmd_env.GAP_TARGET)
     env.log.info("CNT_GAP_MAX %d, CNT_RUN %d, CNT_ISSUE %d", counters["CNT_GAP_MAX"], counters["CNT_RUN"],
                  counters["CNT_ISSUE"])
 

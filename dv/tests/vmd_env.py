@@ -68,6 +68,8 @@ FORCE_RMS_TARGET   = 1e-4
 ENERGY_TARGET      = 1e-5
 GROUP_TARGET       = 1e-5
 
+SINGLE_RUN = "one RUN_PAIRS, and the target is stated between back-to-back runs"
+
 BOX_NAMES  = ("BOX_X", "BOX_Y", "BOX_Z")
 TILT_NAMES = ("BOX_BX", "BOX_CX", "BOX_CY")
 
@@ -1291,19 +1293,27 @@ def group_float_check(box, nlist, table_set, sums, log, label="group sums", floo
     return worst
 
 
-def report_targets(env, label, counters):
-    """Print utilization and gap; a miss is a known issue, not a test failure."""
+def check_targets(env, label, counters, unapplied=None):
+    """Utilization and CNT_GAP_MAX against their targets, which fail the test when missed.
+
+    unapplied maps "utilization" or "gap" to the reason why that target does
+    not apply to the run, and such a figure is only printed.
+    """
+    unapplied = unapplied or {}
     utilization = env.utilization(counters)
+    gap = counters["CNT_GAP_MAX"]
     env.log.info("%s: CNT_RUN %d CNT_ISSUE %d utilization %.1f%% (target %.0f%%) CNT_GAP_MAX %d (target %d) "
                  "stalls bank %d empty %d credit %d", label, counters["CNT_RUN"], counters["CNT_ISSUE"],
-                 100 * utilization, 100 * UTILIZATION_TARGET, counters["CNT_GAP_MAX"], GAP_TARGET,
+                 100 * utilization, 100 * UTILIZATION_TARGET, gap, GAP_TARGET,
                  counters["CNT_STALL_BANK"], counters["CNT_STALL_EMPTY"], counters["CNT_STALL_CREDIT"])
-    if utilization < UTILIZATION_TARGET:
-        env.log.warning("KNOWN ISSUE %s: utilization %.1f%% below the %.0f%% target", label, 100 * utilization,
-                        100 * UTILIZATION_TARGET)
-    if counters["CNT_GAP_MAX"] > GAP_TARGET:
-        env.log.warning("KNOWN ISSUE %s: CNT_GAP_MAX %d above %d cycles", label, counters["CNT_GAP_MAX"],
-                        GAP_TARGET)
+    for name, reason in unapplied.items():
+        assert name in ("utilization", "gap"), "no target named %s" % name
+        env.log.info("%s: %s target not applied, %s", label, name, reason)
+    if "utilization" not in unapplied:
+        assert utilization >= UTILIZATION_TARGET, "%s: utilization %.1f%%, target at least %.0f%%" % (
+            label, 100 * utilization, 100 * UTILIZATION_TARGET)
+    if "gap" not in unapplied:
+        assert gap <= GAP_TARGET, "%s: CNT_GAP_MAX %d cycles, target at most %d" % (label, gap, GAP_TARGET)
     return utilization
 
 
@@ -1321,7 +1331,7 @@ async def water_step(env, atoms, seed, label="step", shape=None):
     assert store.forces.sum(axis=0).tolist() == [0, 0, 0], "forces do not sum to zero"
     float_check(box, nlist, table_set, store, env.log)
     assert counters["CNT_ISSUE"] == nlist.npairs, "CNT_ISSUE %d for %d pairs" % (counters["CNT_ISSUE"], nlist.npairs)
-    report_targets(env, label, counters)
+    check_targets(env, label, counters, {"gap": SINGLE_RUN})
     await env.finish()
     return info, counters
 

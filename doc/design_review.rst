@@ -53,8 +53,8 @@ The findings of the first review are given in the following table.
    DR-5   reset leaves energy and virial partials stale                 high      every sum, flag and counter reset, accumulator sweep after reset   top_reset reset_mid_run_then_step; reduce test_reset_mid_collect
    DR-6   i register overwritten while the previous list is in flight   high      i type and charge carried per pair, two i registers by list tag    top_overlap alternating_i_types; force_pipe test_alternating_lists
    DR-7   list-end mark on the final entry although issue is reordered  high      mark on the pair whose issue leaves the list with nothing left     gather_sched final_entry_first; top-level zero-sum checks; formal proofs
-   DR-8   window starts every list empty and loses 6 to 8%              medium    windows refilled 8 wide, holding two consecutive lists             top_perf utilization_whole_step; make sched-model
-   DR-9   two-pass allocator misses 2.5 ns, one pass estimated at 84%   high      one registered pass, oldest entries first, cycle model             make sched-model (90.5% large build); top_perf
+   DR-8   window starts every list empty and loses 6 to 8%              medium    windows refilled 8 wide, holding two consecutive lists             top_step step_reduced_box and top_step_large; make sched-model
+   DR-9   two-pass allocator misses 2.5 ns, one pass estimated at 84%   high      one registered pass, oldest entries first, cycle model             make sched-model (90.5% large build); top_step_large step_reduced_box_large
    DR-10  memory table did not map onto the ASAP7 macros                medium    memory table restated in macro terms, tiling in the RAM wrapper    prim_ram_1rw_macros, prim_ram_1r1w_macros (tiles checked by name)
    DR-11  48- and 64-bit accumulate loops exceed one 32-bit add         medium    sums in slices with registered carries, staggered 24-bit halves    scatter test_hot_atom; force_pipe test_sum_edges; formal proofs
    DR-12  overflow flag depends on the order of addition                low       stated: exact modulo 2^48, flags may differ by order after a wrap  scatter test_overflow; top_corners accumulator_overflow

@@ -698,7 +698,11 @@ of the back-to-back runs of ``top_perf``, ``top_triclinic``, ``top_spread`` and
 ``top_groups`` and of the full-box runs with groups. Where a target is stated
 for other runs, the figure is printed with the reason instead. This holds for
 the utilization of the reduced box's built list and of parts of a list, and
-for ``CNT_GAP_MAX`` of a lone RUN_PAIRS.
+for ``CNT_GAP_MAX`` of a lone RUN_PAIRS. The other rate targets fail their
+cases in the same way: the lane slots of the full box's build in
+``top_build_full`` and ``top_build_full_large``, the beats per cycle of every
+spread of ``top_spread_full`` and ``top_spread_full_large``, and the extra
+cycles of the full box's step with a spread.
 
 The fault rings of the four ``top_mix_faults`` modules draw every ring from
 the case's own seed alone, which each case logs. Their clean rings draw

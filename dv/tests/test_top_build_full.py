@@ -67,7 +67,7 @@ async def measured_build(env, system, grid, list_cutoff, cutoff, label, full=Fal
     env.log.info("%s: %d atoms, grid %s R=%d, %d lists, %d pairs (%d within the list cutoff less delta), "
                  "%d cycles with the loads", label, system.count, grid.size, grid.reach, nlist.count, nlist.npairs,
                  pairs, cycles)
-    vmd_env.report_build_rate(env, label, vmd_env.candidate_count(env, buffers), marks, full)
+    vmd_env.check_build_rate(env, label, vmd_env.candidate_count(env, buffers), marks, full)
 
     # the built list alone, with the counters
     await env.write_reg("CNT_CTRL", 1)

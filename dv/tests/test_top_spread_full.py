@@ -60,7 +60,7 @@ async def spread_alone(env, box, label):
     start = env.cycle
     transfers = await vmd_env.spread_and_fence(env, [(0, box.count)])
     timing = vmd_env.spread_timing(start, transfers)
-    vmd_env.report_spread_rate(env, "%s, spread alone" % label, timing)
+    vmd_env.check_spread_rate(env, "%s, spread alone" % label, timing)
     assert timing.beats == vmd_env.GRID_BEATS_PER_ATOM * box.count
     assert timing.cycles == timing.beats, "%s: %d beats took %d cycles with tready high" % (label, timing.beats,
                                                                                           timing.cycles)
@@ -99,7 +99,7 @@ async def run_beside_spread(env, box, buffers, label):
                  "first list read at %s and %s, first store write at %s and %s", label, alone_cycles, beside_cycles,
                  alone_counters["CNT_RUN"], beside_counters["CNT_RUN"], alone_marks.get("list"),
                  beside_marks.get("list"), alone_marks.get("store"), beside_marks.get("store"))
-    vmd_env.report_spread_rate(env, "%s, spread beside the run" % label, timing)
+    vmd_env.check_spread_rate(env, "%s, spread beside the run" % label, timing)
     vmd_env.same_results(alone, beside, "%s, run beside the spread" % label)
     for name in ("CNT_RUN", "CNT_ISSUE", "CNT_STALL_BANK", "CNT_GAP_MAX"):
         assert alone_counters[name] == beside_counters[name], "%s: %s %d alone, %d beside the spread" % (
@@ -135,8 +135,8 @@ async def step_with_spread(env, box, buffers, label):
     extra = spread_cycles - plain_cycles
     env.log.info("%s: step %d cycles without the spread, %d with it, %d more (target at most %d)", label,
                  plain_cycles, spread_cycles, extra, vmd_env.STEP_EXTRA_TARGET)
-    if extra > vmd_env.STEP_EXTRA_TARGET:
-        env.log.warning("KNOWN ISSUE %s: the spread adds %d cycles to the step", label, extra)
+    assert extra <= vmd_env.STEP_EXTRA_TARGET, "%s: the spread adds %d cycles to the step, target at most %d" % (
+        label, extra, vmd_env.STEP_EXTRA_TARGET)
 
 
 async def water_spread(env, atoms, seed, label, step=False):

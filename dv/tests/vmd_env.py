@@ -1836,18 +1836,17 @@ def candidate_count(env, buffers):
     return records[-1].result.candidates
 
 
-def report_build_rate(env, label, candidates, marks, target=True):
-    """Lane slots carrying a candidate, against the target where it applies; a miss is a known issue, not a
-    test failure."""
+def check_build_rate(env, label, candidates, marks, target=True):
+    """Lane slots carrying a candidate, which fail the test below the target where it applies."""
     assert marks.first_read is not None and marks.last_write is not None, "build ports not seen: %s" % marks
     cycles = marks.last_write - marks.first_read + 1
     rate = candidates / (env.cfg["banks"] * cycles)
     env.log.info("%s: %d candidates in %d cycles on %d lanes, build rate %.1f%% (target %.0f%%%s)", label,
                  candidates, cycles, env.cfg["banks"], 100 * rate, 100 * BUILD_RATE_TARGET,
                  "" if target else " for the 4,096-atom box")
-    if target and rate < BUILD_RATE_TARGET:
-        env.log.warning("KNOWN ISSUE %s: build rate %.1f%% below the %.0f%% target", label, 100 * rate,
-                        100 * BUILD_RATE_TARGET)
+    if target:
+        assert rate >= BUILD_RATE_TARGET, "%s: build rate %.1f%%, target at least %.0f%%" % (
+            label, 100 * rate, 100 * BUILD_RATE_TARGET)
     return rate
 
 
@@ -2011,9 +2010,11 @@ def check_grid(env, transfers, frac, charges, grid, label):
     return rms
 
 
-def report_spread_rate(env, label, timing, target=True):
-    """Beats per cycle from the first beat to the last; a miss of the target is a known issue."""
+def check_spread_rate(env, label, timing, target=True):
+    """Beats per cycle from the first beat to the last, which fail the test below the target where it
+    applies."""
     env.log.info("%s: %d beats in %d cycles from the first, %.3f beats per cycle, first beat %d cycles after "
                  "the doorbell", label, timing.beats, timing.cycles, timing.rate, timing.latency)
-    if target and timing.rate < SPREAD_RATE_TARGET:
-        env.log.warning("KNOWN ISSUE %s: %.3f beats per cycle, below %.2f", label, timing.rate, SPREAD_RATE_TARGET)
+    if target:
+        assert timing.rate >= SPREAD_RATE_TARGET, "%s: %.3f beats per cycle, target at least %.2f" % (
+            label, timing.rate, SPREAD_RATE_TARGET)

@@ -8,7 +8,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from vmd_model.defs import read_defs
 from vmd_model import build as builder, image, model, numeric
@@ -700,6 +700,10 @@ class Harness:
         dut = self.dut
         ready = int(self.chance(self.ready))
         getattr(dut, "run_ready").value = ready
+        # The scheduler ORs the drain into both busy flags, so both tags are
+        # busy from the first drain cycle
+        if drain:
+            dut.tag_busy.value = 3
         if value("run_valid") and ready and not drain:
             tag = value("run_tag")
             nlists = int(dut.run_nlists.value)
@@ -770,16 +774,14 @@ class Harness:
         while self.runs and self.runs[0].issue_end is not None and not self.tag_busy[self.runs[0].tag]:
             self.runs.popleft()
 
-        # A drain ends both runs. Tags stay busy through it and a while after.
+        # A drain ends both runs. Both tags stay busy through it and a while
+        # after.
         if self.drain_seen is not None:
             self.tag_done = [1, 1]
-            for tag in (0, 1):
-                if self.tag_busy[tag]:
-                    self.tag_release[tag] = None
+            self.tag_busy = [1, 1]
+            self.tag_release = [None, None]
         if self.drain_fall is not None and now == self.drain_fall:
-            for tag in (0, 1):
-                if self.tag_busy[tag]:
-                    self.tag_release[tag] = now + TAG_HOLD
+            self.tag_release = [now + TAG_HOLD, now + TAG_HOLD]
 
         nxt["tag_busy"] = self.tag_busy[0] | (self.tag_busy[1] << 1)
         nxt["tag_issue_done"] = self.tag_done[0] | (self.tag_done[1] << 1)
@@ -1607,6 +1609,178 @@ async def test_abort_cuts_load(dut):
     await settle(h)
     assert dut_value(dut, "loaded") & 1 == 0
     assert not h.irq_fence
+
+
+# The second run of each ring: empty, so that it may start in the cycle
+# after the first, and with a list read ahead
+SECOND_RUNS = [image.run_pairs(LIST + 0x1000, 0, 0), image.run_pairs(LIST + 0x1000, 2, 60)]
+
+
+async def at_run_request(h, runs_before, action):
+    """Calls action in the first cycle in which the sequencer starts a run
+    with runs_before runs started, so that what action raises meets the rise
+    of run_valid at the next edge."""
+    dut = h.dut
+    seq = dut.u_desc_engine.u_seq
+    while True:
+        await FallingEdge(dut.clk)
+        # The inputs of the cycle settle before the start is read
+        await Timer(200, unit="ps")
+        if int(seq.start_now.value) and dut_value(dut, "runs_started") == runs_before:
+            action()
+            return
+
+
+async def check_request_withdrawn(h, tag, release=None):
+    """The run request rises with the drain and falls in the next cycle,
+    never handed over. release ends what started the drain."""
+    dut = h.dut
+    await FallingEdge(dut.clk)
+    if release:
+        release()
+    assert dut_value(dut, "run_valid") == 1 and dut_value(dut, "drain") == 1, \
+        "the drain did not start in the cycle of the run request"
+    assert dut_value(dut, "run_tag") == tag
+    await FallingEdge(dut.clk)
+    assert dut_value(dut, "run_valid") == 0, "run request held in the drain"
+
+
+async def check_next_ring(h):
+    """A ring after the abort runs as the model says, and its FENCE counts
+    every descriptor of it and none of the ring cut short."""
+    dut = h.dut
+    h.run_length = None
+    ring = setup_ring() + [image.run_pairs(LIST + 0x2000, 3, 90), image.run_pairs(LIST + 0x3000, 0, 0),
+                           image.run_pairs(LIST + 0x4000, 2, 50, virial=True),
+                           image.store_forces(FORCES, clear=True), image.fence(irq=True)]
+    h.place_ring(ring, size=16)
+    expect = Expect(h)
+    expect.execute(ring)
+    h.outcome = Outcome()
+    completed = dut_value(dut, "completed")
+    runs_started = dut_value(dut, "runs_started")
+    fences = len(h.irq_fence)
+    h.set_tail(len(ring))
+    await settle(h)
+    check_outcome(h, expect)
+    assert dut_value(dut, "completed") == completed + expect.completed == completed + len(ring)
+    assert dut_value(dut, "runs_started") == runs_started + expect.runs_started
+    assert len(h.irq_fence) == fences + 1
+    assert dut_value(dut, "ring_head") == len(ring)
+
+
+@cocotb.test()
+async def test_abort_at_run_request(dut):
+    """CTRL.ABORT taken in the cycle in which the run after a started one is
+    requested: the request falls with the drain, the run is never handed
+    over, the abort completes and the next ring is exact."""
+    h = await start(dut, seed=82)
+    for second in SECOND_RUNS:
+        h.run_length = lambda nlists, npairs: 2000
+        ring = setup_ring() + [image.fence(irq=False), image.run_pairs(LIST, 4, 200), second,
+                               image.store_forces(FORCES), image.fence(irq=True)]
+        h.place_ring(ring, size=16)
+        h.outcome = Outcome()
+        completed = dut_value(dut, "completed")
+        errors, aborts, clears = len(h.errors), len(h.irq_abort), len(h.err_clears)
+        fences = len(h.irq_fence)
+        h.set_tail(len(ring))
+
+        def take_abort():
+            dut.abort_req.value = 1
+            dut.ring_tail.value = 0
+            h.abort_cycle = h.cycle
+
+        def release_abort():
+            dut.abort_req.value = 0
+            h.run_number = 0
+
+        await at_run_request(h, 1, take_abort)
+        await check_request_withdrawn(h, 1, release_abort)
+        assert dut_value(dut, "status_abort_busy") == 1
+
+        await h.until(lambda: len(h.irq_abort) > aborts, what="abort done")
+        await settle(h)
+        assert [run[:3] for run in h.outcome.runs] == [(4, 200, 0)], f"runs {h.outcome.runs}"
+        assert dut_value(dut, "runs_started") == 1
+        assert len(h.irq_abort) == aborts + 1 and len(h.err_clears) == clears + 1
+        assert len(h.errors) == errors, "error reported for an abort"
+        assert not h.outcome.stores and len(h.irq_fence) == fences
+        # The loads and the first FENCE count, the run cut short does not
+        assert dut_value(dut, "completed") == completed + len(setup_ring()) + 1
+        assert dut_value(dut, "ring_head") == 0 and dut_value(dut, "status_stopped") == 0
+        assert not h.violations, "; ".join(h.violations[:5])
+
+        await check_next_ring(h)
+        await h.reset()
+        await h.until(lambda: dut_value(dut, "status_sweep") == 0, what="sweep")
+
+
+@cocotb.test()
+async def test_error_at_run_request(dut):
+    """An error of the run in flight, which drains at once, raised in the
+    cycle in which the next run is requested, from the streamer and as a read
+    error of the run's list: the request falls with the drain, the run is
+    never handed over, the error names the first run and the next ring after
+    the abort is exact."""
+    h = await start(dut, seed=83)
+    for second, source in zip(SECOND_RUNS, ("streamer", "dma")):
+        h.run_length = lambda nlists, npairs: 2000
+        ring = setup_ring() + [image.fence(irq=False), image.run_pairs(LIST, 4, 200), second,
+                               image.store_forces(FORCES), image.fence(irq=True)]
+        h.place_ring(ring, size=16)
+        if source == "streamer":
+            h.list_errors = {LIST: CAUSE_LIST_FORMAT}
+        else:
+            h.fail_list = {LIST}
+            # The first run's list is still being read when it starts
+            h.list_latency = {LIST: 3000}
+        expect = Expect(h)
+        expect.execute(ring)
+        first = len(setup_ring()) + 1
+        assert expect.error == (CAUSE_LIST_FORMAT if source == "streamer" else CAUSE_AXI_READ,
+                                RING_BASE + 32 * first, first)
+        # The test raises the error itself
+        h.list_errors = {}
+        h.fail_list = set()
+        h.outcome = Outcome()
+        completed = dut_value(dut, "completed")
+        errors, fences = len(h.errors), len(h.irq_fence)
+        h.set_tail(len(ring))
+
+        def raise_error():
+            if source == "streamer":
+                dut.list_err_valid.value = 1
+                dut.list_err_cause.value = CAUSE_LIST_FORMAT
+                dut.list_err_tag.value = 0
+            else:
+                dut.dma_err_valid.value = 1
+                dut.dma_err_write.value = 0
+                dut.dma_err_client.value = CLIENT_LIST
+                dut.dma_err_tag.value = h.run_log[-1].list_job.tag
+
+        await at_run_request(h, 1, raise_error)
+        await check_request_withdrawn(h, 1)
+
+        await h.until(lambda: len(h.errors) > errors, what="error report")
+        await h.cycles(3)
+        assert h.errors[-1][1:] == expect.error[:2], f"error {h.errors[-1]}, expected {expect.error}"
+        assert len(h.errors) == errors + 1
+        assert dut_value(dut, "ring_head") == first
+        assert dut_value(dut, "status_stopped") == 1 and dut_value(dut, "drain") == 0
+        check_outcome(h, expect)
+        assert dut_value(dut, "runs_started") == 1
+        assert len(h.irq_fence) == fences
+        assert dut_value(dut, "completed") == completed + len(setup_ring()) + 1
+
+        h.list_latency = {}
+        await h.abort()
+        await settle(h)
+        assert dut_value(dut, "status_stopped") == 0
+        assert dut_value(dut, "completed") == completed + len(setup_ring()) + 1
+        await check_next_ring(h)
+        await h.reset()
+        await h.until(lambda: dut_value(dut, "status_sweep") == 0, what="sweep")
 
 
 @cocotb.test()

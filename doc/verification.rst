@@ -211,10 +211,11 @@ specification.
    ``regs``                       reset values, access types, strobes, SLVERR, irq, counters, first cycle,
                                   off-diagonal box registers with every strobe pattern and their outputs
    ``desc_engine``                every decode check and cause, ordering, fence, abort, sweep, rings,
-                                  list read errors of runs read ahead, job numbers, off-diagonals
-                                  sampled per run and held while the registers are rewritten,
-                                  STORE_GROUPS decode, order, timing, write error and abort, 0x0C as
-                                  the unknown opcode
+                                  list read errors of runs read ahead, an abort and an error that
+                                  drains at once in the cycle of a run request, job numbers,
+                                  off-diagonals sampled per run and held while the registers are
+                                  rewritten, STORE_GROUPS decode, order, timing, write error and
+                                  abort, 0x0C as the unknown opcode
    ``dma``                        all clients under random latency, boundaries, rates, errors, drain
    ``list_streamer``              dealing, straddling headers, long lists, errors, drain, rate
    ``gather_sched``               exclusivity, credits, wait bound, list ends, drain bubbles, rate
@@ -288,6 +289,16 @@ benches of the descriptor engine and the scatter unit hold the import inputs
 idle, and the scatter bench starts every read-out at atom 0 with its trailer.
 Export and import through these two units are therefore tested at the top
 level only, and their exclusion and queue properties are proved (section 4).
+
+The descriptor engine bench holds both tags busy from the first cycle of a
+drain until ``PIPE_LAT`` + 4 cycles after it, as the gather scheduler does.
+Its drain-start cases (``test_abort_at_run_request`` and
+``test_error_at_run_request``) raise ``CTRL.ABORT``, or an error of the run in
+flight that drains at once, in the cycle in which the sequencer's start
+condition for the next run is high. The run request then rises in the first
+drain cycle, falls in the next one and is never handed over. The engine
+checker's ``a_tag_free`` therefore checks the tag only of a request that rises
+outside a drain.
 
 In a skewed box the force pipeline bench takes the pair vector from the
 reference model, and a pair whose result differs from the model's full pair

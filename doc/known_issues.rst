@@ -25,20 +25,14 @@ and the limitations found by tests, reviews and reasoning. Each has a reason.
          the pops of the same cycle                      does not change any result
    K7    one-entry lists issue at about 8 cycles per     no target covers it, and water-box lists are about 100 entries
          list                                            long
-   K14   the builds meet the clock by 9 ps (small) and   by the synthesis estimate of ``make synth``. The latest path of
-         32 ps (large) by the synthesis estimate         the small build lies in the list streamer and that of the large
-                                                         build in the reduction unit's group read-out adder. The force
-                                                         pipeline, estimated once for all pipelines of the large build,
-                                                         has a dispersion lane's Horner step to partial product path at
-                                                         0.03 ps, logic that did not change in release 1.5. The spread
-                                                         unit alone estimates 8 ps (small) and 17 ps (large,
-                                                         ``make synth-<build>-vmd_spread``). The unit layouts have at
-                                                         least 211 ps of setup slack at the slow corner. The list
-                                                         builder's beat assembly has since taken the lanes past a copy's
-                                                         count as zero, after which ``make synth-small`` estimated 16 ps
-                                                         and the packer of the large build grew by 30 um2 (0.19%). The
-                                                         engine's one-term change of the totals clear came later, and
-                                                         neither build was synthesized whole after it
+   K14   the builds meet the clock by 4 ps (small) and   by the synthesis estimate of ``make synth`` at commit e71fa4b. The
+         2 ps (large) by the synthesis estimate          latest path of the small build lies in a force pipeline's
+                                                         geometry stage and that of the large build in a force
+                                                         pipeline's energy sum. The unit layouts of ``make pnr`` at the
+                                                         same commit have at least 41 ps of setup slack at the slow
+                                                         corner with the nets between units split. The wire between
+                                                         units and the select and gates of ``vmd_top`` are given
+                                                         budgets that no layout measures (Verification, section 7.1)
    K15   coverage is one figure over both builds         the large build runs in ``top_step_large``, ``top_triclinic_large``
                                                          and three unit tests only, and no separate figure is computed for
                                                          it

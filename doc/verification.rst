@@ -1884,23 +1884,44 @@ finds no open or dangling wire and neither corner has negative setup or hold
 slack. ``pnr/check_layout.py`` reads these from the flow's reports and fails
 on any miss, on a missing report and on a line it cannot parse.
 
-The ports of a unit face registers of a neighbouring unit or of the
-interconnect, which hang on the same clock tree as the unit's own registers.
-In layout the port delays of the constraints therefore count from the clock
-pin of one flop of the unit (the first by name), whose arrival carries the
-latency of the routed tree at each corner. Depending on the unit, the routed
-tree reaches its latest flop 90 to 500 ps after the clock edge at the slow
-corner and about 40% sooner at the fast one, so no single latency value would
-fit every unit and both corners. Synthesis times the ports on a virtual clock
-without latency, which its layout estimate places on the tree of the
-registers (Tools, section 5). The minimum and maximum delays of every port are
-unchanged.
+A path that leaves one unit can pass through the logic of a second before it
+ends in a register of a third, so the constraints give every net between two
+units one split time, counted from the clock. The driving unit sees an output
+delay of the period less the split and every receiving unit an input delay of
+the split, which bounds a path through any number of units by the period. A net
+that leaves a register takes the default split of 500 ps. Outputs with logic
+after their register, outputs that the reset or the drain of the engine or the
+list builder gates within the cycle, and feed-throughs such as the gather
+scheduler's ``fifo_pop``, which it forms from the list streamer's
+``fifo_count`` and the streamer's dealer subtracts into its claim registers,
+take later splits of 550 to 1,250 ps. The constraints list each such net with
+its split, its driver and every receiver. The store-data select of
+``vmd_top``, which lies in no unit, is given 200 ps between the splits of its
+two sides, and the gates of ``vmd_top`` on ``sdata_ready``, ``itot_pop`` and
+the error flags 100 ps each. These top-level budgets and the wire between
+units, which the constraints model as a 10 fF load on every unit output and a
+``BUFx2`` driving every unit input, are allowances that no layout measures.
+The ports of ``vmd_top`` face registers of the interconnect and keep 500 ps on
+each side. Unit outputs have a minimum output delay of -35 ps, which gives
+every unit input the 35 ps of earliest arrival that its minimum input delay
+assumes.
+
+The registers beyond a port hang on the same clock tree as the unit's own
+registers, so in layout the port delays of the constraints count from the
+clock pin of one flop of the unit (the first by name), whose arrival carries
+the latency of the routed tree at each corner. Depending on the unit, the
+routed tree reaches its latest flop 90 to 500 ps after the clock edge at the
+slow corner and about 40% sooner at the fast one, so no single latency value
+would fit every unit and both corners. Synthesis times the ports on a virtual
+clock without latency, which its layout estimate places on the tree of the
+registers (Tools, section 5).
 
 Release 1.0 timed the ports against the ideal clock edge, so every input that
 reached a register missed hold by the whole latency and was padded with hold
 buffers. The hold buffers in each routed netlist under both sets of
 constraints, on the same RTL and with the same flow except where noted, are
-given in the following table. The large gather scheduler's release 1.0
+given in the following table. Both columns were measured with 500 ps on every
+port, before the nets between units were split. The large gather scheduler's release 1.0
 figure comes from the RTL before its drain wait followed the new
 ``PIPE_LAT``, which differs in that constant only.
 
@@ -1939,19 +1960,19 @@ picoseconds and times in minutes, synthesis included.
    ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
    Unit                    Size         Cells    Macros  WC setup  WC hold  BC setup  BC hold  DRC    Minutes  Result
    ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
-   vmd_force_pipe          small build  173,514  10      324.4     21.4     1250.8    14.9     0      5.2      pass
-   vmd_list_streamer       small build  135,069  0       554.0     21.5     1265.4    14.2     0      11.1     pass
-   vmd_scatter             4 banks      58,740   48      716.1     32.6     1261.9    20.6     0      4.9      pass
-   vmd_dma                 small build  65,111   16      462.1     23.8     1246.3    18.6     0      3.6      pass
-   vmd_atom_store          small build  17,679   16      1273.9    31.5     1611.2    27.2     0      1.4      pass
-   vmd_desc_engine         small build  27,841   0       211.2     11.6     1115.2    10.8     0      1.3      pass
-   vmd_gather_sched        small build  14,218   0       595.0     56.9     1181.3    20.8     0      2.6      pass
-   large-vmd_gather_sched  large build  107,431  0       282.3     50.9     1072.4    16.8     0      11.2     pass
-   vmd_regs                small build  6,388    0       1229.3    41.0     1367.1    18.2     0      0.8      pass
-   vmd_reduce              small build  11,457   0       576.4     51.4     1560.7    15.6     0      1.1      pass
-   vmd_halo_import         small build  12,025   8       1065.1    39.9     1372.9    19.9     0      2.0      pass
-   vmd_list_builder        small build  162,034  24      454.2     31.6     1168.1    15.6     0      6.1      pass
-   vmd_spread              small build  41,629   0       342.4     41.4     1393.5    17.8     0      3.5      pass
+   vmd_force_pipe          small build  166,268  10      112.2     5.0      176.3     12.9     0      5.5      pass
+   vmd_list_streamer       small build  135,479  0       57.3      24.1     140.4     23.0     0      3.7      pass
+   vmd_scatter             4 banks      60,659   48      67.3      39.7     129.0     17.2     0      2.7      pass
+   vmd_dma                 small build  66,755   16      118.4     27.4     211.3     17.6     0      2.0      pass
+   vmd_atom_store          small build  15,737   16      44.2      17.7     275.3     19.4     0      1.0      pass
+   vmd_desc_engine         small build  27,790   0       41.2      21.5     95.0      19.3     0      1.0      pass
+   vmd_gather_sched        small build  14,089   0       124.8     53.1     189.9     23.4     0      0.8      pass
+   large-vmd_gather_sched  large build  106,298  0       126.9     49.2     186.2     20.3     0      2.9      pass
+   vmd_regs                small build  6,380    0       292.9     46.8     403.9     18.1     0      0.6      pass
+   vmd_reduce              small build  11,504   0       228.2     55.9     366.7     23.9     0      0.6      pass
+   vmd_halo_import         small build  12,258   8       105.8     38.0     177.9     27.3     0      0.7      pass
+   vmd_list_builder        small build  160,436  24      65.3      37.6     152.3     18.7     0      4.1      pass
+   vmd_spread              small build  41,353   0       45.9      51.4     97.4      16.3     0      1.4      pass
    ======================  ===========  =======  ======  ========  =======  ========  =======  =====  =======  ======
 
 The M4 obstruction of the ``fakeregfile`` macros leaves a strip open between
@@ -1962,10 +1983,18 @@ strip, which gave 1,292 violations in the DMA and 4,570 in the scatter unit.
 its pins lie midway between M5 tracks, and blocks M5 over the open strip. The
 wiring check finds no fault in any unit.
 
-The spread unit's worst setup path at the slow corner runs inside the weight
-unit, from a cube register to an outer weight register, and its worst hold
-path at the fast corner from the ``done`` register to its output. The unit
-forms each atom's weights once, with one weight unit for the three axes. Its
+The worst setup path of most units now ends or starts at a port whose split
+is later than the default: ``drain`` into the ready and valid outputs of the
+DMA, the halo import unit, the list builder and the gather schedulers,
+``rst_n`` into the gated outputs of the force pipeline, the list streamer and
+the scatter unit, ``abort_req`` into the engine's ``spr_abort``, and
+``gather_valid`` into the spread unit's ``rd_valid``. The atom store's runs
+from a macro's read-slot register into ``bank_pos``, the reduction unit's into
+``groups_busy`` and the register block's into ``class_map``. Synthesis does
+not time the reset, so the splits of the outputs that the reset gates were
+taken from their layouts.
+
+The spread unit forms each atom's weights once, with one weight unit for the three axes. Its
 synthesis alone is given in the following table, with the setup slack that
 synthesis estimates for layout, and with that of the earlier datapath, which
 had a weight unit for each axis and formed the weights again for every beat.
@@ -1985,33 +2014,18 @@ corner and 20.9 ps of hold slack at the fast one.
 
 The saving is 10,155 cells (22%) in the small build. The per-beat product
 stages, whose 31 partial products form the sixteen values of every beat, hold
-most of the remaining cells. The descriptor engine's worst setup path runs
-from the ``desc_data`` input into the fetch stage's word register.
+most of the remaining cells.
 
-Every row comes from the unit's own ``pnr-<unit>`` target, run two at a time
-with two cores each (``PNR_CORES=2``) on a shared eight-core machine, so the
-times depend on its load. The force pipeline row was run alone with four
-cores (``PNR_CORES=4``) on the RTL of release 1.5 with the group sums, with
-its sub-modules kept (section 7.2), while test jobs loaded the machine.
-Synthesis estimated 6 ps of setup slack for it. Both gather scheduler rows
-were run on the RTL whose drain wait follows that ``PIPE_LAT``. The list
-streamer did not change for triclinic boxes and was rerun with the new port
-timing. The descriptor engine and reduction unit rows come from the RTL of
-release 1.5 with STORE_GROUPS and the group read-out, laid out with two cores
-each on a machine shared with test and proof jobs. The scatter unit and halo import unit rows come
-from the RTL with halo export and import, laid out one at a time. The halo
-import unit keeps its 32-beat index buffer in eight
-``fakeregfile_64x64`` macros. The list builder and DMA rows come from the RTL
-of release 1.3, laid out one at a time with two cores each on a machine
-shared with test jobs. The list builder is laid out flat at the small build's
-size with its cell RAM in 16 ``fakeregfile_128x64`` macros and its output
-buffer in eight ``fakeregfile_64x64`` macros. The atom store and register
-block rows come from the RTL of release 1.4, with charge spreading, laid out
-two at a time with two cores each on a machine shared with test jobs. The
-spread unit row comes from the RTL that forms each atom's weights once, laid
-out with two cores on a machine shared with test and proof jobs. The spread
-unit is laid out flat with the small build's 8 banks and holds no macro.
-``make pnr`` was not run in one piece. The
+Every row comes from one run of ``make pnr`` on the RTL and constraints of
+commit e71fa4b, four units at a time with two cores each (``PNR_JOBS=4``,
+``PNR_CORES=2``) on an eight-core machine shared with test jobs, so the times
+depend on its load. The whole run, with synthesis, layout and the proofs of
+section 7.2, took 10 minutes. The force pipeline keeps its sub-modules
+(section 7.2). The halo import unit keeps its 32-beat index buffer in eight
+``fakeregfile_64x64`` macros. The list builder is laid out flat at the small
+build's size with its cell RAM in 16 ``fakeregfile_128x64`` macros and its
+output buffer in eight ``fakeregfile_64x64`` macros. The spread unit is laid
+out flat with the small build's 8 banks and holds no macro. The
 ideal-timing column of the hold buffer table comes from the same targets run
 with the release 1.0 constraints.
 
@@ -2047,19 +2061,19 @@ for the layouts of section 7.1 are given in the following table.
    ======================  ======  ========
    Unit                    Result  Time (s)
    ======================  ======  ========
-   vmd_force_pipe          proved  94
-   vmd_list_streamer       proved  84
-   vmd_scatter             proved  31
-   vmd_dma                 proved  15
+   vmd_force_pipe          proved  85
+   vmd_list_streamer       proved  38
+   vmd_scatter             proved  14
+   vmd_dma                 proved  12
    vmd_atom_store          proved  2
-   vmd_desc_engine         proved  11
-   vmd_gather_sched        proved  19
-   large-vmd_gather_sched  proved  103
+   vmd_desc_engine         proved  10
+   vmd_gather_sched        proved  7
+   large-vmd_gather_sched  proved  41
    vmd_regs                proved  2
-   vmd_reduce              proved  4
-   vmd_halo_import         proved  4
-   vmd_list_builder        proved  53
-   vmd_spread              proved  20
+   vmd_reduce              proved  2
+   vmd_halo_import         proved  2
+   vmd_list_builder        proved  38
+   vmd_spread              proved  16
    ======================  ======  ========
 
 The flat netlist of the force pipeline could not be proved. Two attempts
@@ -2088,48 +2102,48 @@ proves that the module never depends on it.
    ====================  ================================  =========  =========  ======  ========
    Module                Parameters                        Instances  Dead bits  Result  Time (s)
    ====================  ================================  =========  =========  ======  ========
-   vmd_force_pipe        -                                 1          0          proved  1
-   vmd_pipe_geom         -                                 1          3          proved  37
-   vmd_kernel_lane       SEL_W=1                           2          0          proved  1
-   vmd_kernel_lane       SEL_W=2                           1          0          proved  1
+   vmd_force_pipe        -                                 1          0          proved  2
+   vmd_pipe_geom         -                                 1          3          proved  41
+   vmd_kernel_lane       SEL_W=1                           2          0          proved  0
+   vmd_kernel_lane       SEL_W=2                           1          0          proved  0
    vmd_kernel_lane_step  BUNDLE_W=6                        6          0          proved  1
    vmd_kernel_lane_step  BUNDLE_W=50                       6          0          proved  1
    vmd_kernel_lane_step  BUNDLE_W=78                       6          0          proved  1
-   vmd_ram_1rw           ADDR_W=9, DEPTH=512, WIDTH=256    2          20         proved  1
-   vmd_ram_1rw           ADDR_W=10, DEPTH=1024, WIDTH=256  1          20         proved  1
-   vmd_ram_1rw           ADDR_W=12, DEPTH=2080, WIDTH=64   1          0          proved  3
+   vmd_ram_1rw           ADDR_W=9, DEPTH=512, WIDTH=256    2          20         proved  0
+   vmd_ram_1rw           ADDR_W=10, DEPTH=1024, WIDTH=256  1          20         proved  0
+   vmd_ram_1rw           ADDR_W=12, DEPTH=2080, WIDTH=64   1          0          proved  1
    vmd_type_table        -                                 1          0          proved  1
-   vmd_pipe_kmul         OUT_W=40                          3          0          proved  2
+   vmd_pipe_kmul         OUT_W=40                          3          0          proved  3
    vmd_pipe_kmul         OUT_W=64                          3          1          proved  2
-   vmd_pipe_lanesum      -                                 1          39         proved  1
-   vmd_pipe_force        -                                 1          39         proved  4
-   vmd_pipe_virial       -                                 1          0          proved  9
+   vmd_pipe_lanesum      -                                 1          39         proved  0
+   vmd_pipe_force        -                                 1          39         proved  3
+   vmd_pipe_virial       -                                 1          0          proved  5
    vmd_pipe_acc64        -                                 7          0          proved  1
    vmd_pipe_isum         -                                 1          0          proved  1
    vmd_pipe_groups       -                                 1          0          proved  1
-   vmd_pipe_delay        RESET=1, STAGES=1, WIDTH=1        2          0          proved  0
+   vmd_pipe_delay        RESET=1, STAGES=1, WIDTH=1        2          0          proved  1
    vmd_pipe_delay        RESET=1, STAGES=6, WIDTH=3        2          0          proved  0
-   vmd_pipe_delay        RESET=1, STAGES=13, WIDTH=3       1          0          proved  0
-   vmd_pipe_delay        RESET=1, STAGES=16, WIDTH=3       1          0          proved  0
-   vmd_pipe_delay        RESET=1, STAGES=31, WIDTH=1       1          0          proved  1
-   vmd_pipe_delay        STAGES=3, WIDTH=144               1          0          proved  1
-   vmd_pipe_delay        STAGES=3, WIDTH=147               1          0          proved  1
-   vmd_pipe_delay        STAGES=4, WIDTH=87                1          0          proved  0
-   vmd_pipe_delay        STAGES=5, WIDTH=3                 1          0          proved  1
-   vmd_pipe_delay        STAGES=6, WIDTH=96                1          1          proved  1
-   vmd_pipe_delay        STAGES=7, WIDTH=87                1          1          proved  1
-   vmd_pipe_delay        STAGES=13, WIDTH=12               1          9          proved  1
-   vmd_pipe_delay        STAGES=13, WIDTH=64               1          1          proved  1
-   vmd_pipe_delay        STAGES=16, WIDTH=7                1          0          proved  1
-   vmd_pipe_delay        STAGES=18, WIDTH=87               1          0          proved  1
-   vmd_pipe_delay        STAGES=22, WIDTH=19               1          0          proved  1
+   vmd_pipe_delay        RESET=1, STAGES=13, WIDTH=3       1          0          proved  1
+   vmd_pipe_delay        RESET=1, STAGES=16, WIDTH=3       1          0          proved  1
+   vmd_pipe_delay        RESET=1, STAGES=31, WIDTH=1       1          0          proved  0
+   vmd_pipe_delay        STAGES=3, WIDTH=144               1          0          proved  0
+   vmd_pipe_delay        STAGES=3, WIDTH=147               1          0          proved  0
+   vmd_pipe_delay        STAGES=4, WIDTH=87                1          0          proved  1
+   vmd_pipe_delay        STAGES=5, WIDTH=3                 1          0          proved  0
+   vmd_pipe_delay        STAGES=6, WIDTH=96                1          1          proved  0
+   vmd_pipe_delay        STAGES=7, WIDTH=87                1          1          proved  0
+   vmd_pipe_delay        STAGES=13, WIDTH=12               1          9          proved  0
+   vmd_pipe_delay        STAGES=13, WIDTH=64               1          1          proved  0
+   vmd_pipe_delay        STAGES=16, WIDTH=7                1          0          proved  0
+   vmd_pipe_delay        STAGES=18, WIDTH=87               1          0          proved  0
+   vmd_pipe_delay        STAGES=22, WIDTH=19               1          0          proved  0
    vmd_pipe_delay        STAGES=25, WIDTH=32               1          0          proved  1
-   vmd_pipe_delay        STAGES=27, WIDTH=1                1          0          proved  0
-   vmd_pipe_delay        STAGES=31, WIDTH=4                1          0          proved  1
-   vmd_pipe_delay        STAGES=35, WIDTH=1                1          0          proved  0
-   vmd_pipe_delay        STAGES=41, WIDTH=14               1          0          proved  1
-   vmd_pipe_delay        STAGES=42, WIDTH=1                1          0          proved  1
-   vmd_pipe_delay        STAGES=43, WIDTH=14               1          0          proved  1
+   vmd_pipe_delay        STAGES=27, WIDTH=1                1          0          proved  1
+   vmd_pipe_delay        STAGES=31, WIDTH=4                1          0          proved  0
+   vmd_pipe_delay        STAGES=35, WIDTH=1                1          0          proved  1
+   vmd_pipe_delay        STAGES=41, WIDTH=14               1          0          proved  0
+   vmd_pipe_delay        STAGES=42, WIDTH=1                1          0          proved  0
+   vmd_pipe_delay        STAGES=43, WIDTH=14               1          0          proved  0
    ====================  ================================  =========  =========  ======  ========
 
 Every proof ended with an answer well inside ``EQUIV_BUDGET``, so no open tool
@@ -2154,10 +2168,10 @@ writes the memory image and the register writes from the model's scenario
 code and compares every byte of the 512 force records and the trailer with
 the model.
 
-The results of ``make gates`` on the RTL of release 1.5 at commit 8a236e0 are
-given in the following table. The small build synthesized to 1,036,879 cells
-in about 2 minutes with four threads, and the simulation took 18 s. The whole
-target took 147 s. The short step runs neither BUILD_LIST nor SPREAD_CHARGES,
+The results of ``make gates`` on the RTL of release 1.5 at commit e71fa4b are
+given in the following table. The small build synthesized to 1,036,208 cells
+in about 2 minutes with two threads, and the simulation took 12 s. The whole
+target took about 2 minutes. The short step runs neither BUILD_LIST nor SPREAD_CHARGES,
 so the netlists of the list builder and the spread unit are checked only for
 known control outputs from reset. Among these are ``m_axis_grid_tvalid``,
 which must be low in reset, and ``m_axis_grid_tlast``, with

@@ -1673,6 +1673,7 @@ reach further down are given in the following table.
    ===========================================  ===============================================  ============
    Module                                       Signals reached                                  Public
    ===========================================  ===============================================  ============
+   ``desc_engine``                              run start of the engine's sequencer              three levels
    ``regs``                                     counters and interrupt status of the registers   two levels
    ``scatter``                                  bank queue count of the scatter unit             two levels
    ``list_builder_filter`` and its large build  squared distance of each filter lane             every signal

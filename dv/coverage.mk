@@ -72,6 +72,7 @@ coverage_access = $(or $(COVERAGE_ACCESS_$(1)),$(if $(filter unit,$(call test_bu
 
 # Unit modules that reach below their toplevel
 COVERAGE_ACCESS_regs                      := --public-depth 2
+COVERAGE_ACCESS_desc_engine               := --public-depth 3
 COVERAGE_ACCESS_scatter                   := --public-depth 2
 COVERAGE_ACCESS_list_builder_filter       := --public-flat-rw
 COVERAGE_ACCESS_list_builder_filter_large := --public-flat-rw

@@ -348,6 +348,9 @@ module vmd_desc_engine_chk (
   // Runs: at most two, tags alternate, a tag is free when its run starts
   a_two_runs :
   assert property (status_runs <= 2'd2);
+  // STATUS.BUSY covers a run in flight, also after the ring is empty
+  a_busy_runs :
+  assert property (status_runs != 2'd0 |-> status_busy);
   // A request that rises in the first drain cycle is withdrawn in the next
   // one and never handed over, while the drain holds both tags busy, so it
   // is not checked.

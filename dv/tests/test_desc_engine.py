@@ -2780,6 +2780,34 @@ async def test_spread_busy(dut):
     assert dut_value(dut, "completed") == 4
 
 
+@cocotb.test()
+async def test_run_busy(dut):
+    """STATUS.BUSY stays set while a run is in flight after the ring is empty."""
+    h = await start(dut, seed=50)
+    h.run_length = lambda nlists, npairs: 400
+    ring = setup_ring() + [image.fence(irq=False), image.run_pairs(LIST, 4, 100), image.fence(irq=True)]
+    h.place_ring(ring, size=16)
+    h.set_tail(len(ring) - 2)
+    await settle(h)
+    # The run is the last descriptor handed over
+    h.set_tail(len(ring) - 1)
+    await h.until(lambda: h.runs, what="run start")
+    samples = 0
+    while h.runs or dut_value(dut, "status_runs"):
+        assert dut_value(dut, "status_busy") == 1, f"BUSY clear with a run in flight at {h.cycle}"
+        assert dut_value(dut, "ring_head") == len(ring) - 1
+        samples += 1
+        await h.cycles(1)
+    assert samples > 350, f"run in flight for {samples} cycles"
+    await settle(h)
+    assert dut_value(dut, "status_busy") == 0
+    h.set_tail(len(ring))
+    await settle(h)
+    assert dut_value(dut, "completed") == len(ring)
+    assert len(h.irq_fence) == 1
+    assert not h.violations, "; ".join(h.violations[:5])
+
+
 async def toggle_spread_hold(h, rng):
     while True:
         h.spread_hold = rng.random() < 0.3

@@ -7,7 +7,8 @@
 import cocotb
 
 import vmd_env
-from test_top_abort import finish_abort, start_long_run, wait_issued
+from test_top_abort import finish_abort, loaded, start_long_run, wait_issued
+from test_top_ring import busy_through_last_run
 from vmd_model import image, model, scenario
 
 ATOMS = 512
@@ -62,4 +63,13 @@ async def abort_then_two_runs(dut):
     assert store.forces.sum(axis=0).tolist() == [0, 0, 0], "forces do not sum to zero"
     issued = await env.reg("CNT_ISSUE")
     assert issued == nlist.npairs, "CNT_ISSUE %d for %d pairs" % (issued, nlist.npairs)
+    await env.finish()
+
+
+@cocotb.test()
+async def last_run_busy(dut):
+    """STATUS.BUSY stays set through a RUN_PAIRS handed over last, whose forces are then stored bit-exact."""
+    check_macro_mapping(dut)
+    env, box, nlist, table_set, buffers = await loaded(dut, 42)
+    await busy_through_last_run(env, buffers)
     await env.finish()

@@ -4,9 +4,11 @@
 
 import cocotb
 import numpy as np
+from cocotb.triggers import ClockCycles
 
 import vmd_env
-from vmd_model import image, scenario, tables
+from test_top_abort import loaded
+from vmd_model import image, model, scenario, tables
 
 
 def random_loads(env, count, rng):
@@ -95,4 +97,46 @@ async def fence_counts(dut):
     await env.wait_fence(20000)
     await env.check_reg("COMPLETED")
     assert env.model.completed == len(descs)
+    await env.finish()
+
+
+async def busy_through_last_run(env, buffers):
+    """Hand over a RUN_PAIRS as the last descriptor and read STATUS until BUSY
+    clears: BUSY is set in every read with a run in flight, and clears only
+    after every pair has issued. A STORE_FORCES then gives the run's forces."""
+    await env.write_reg("CNT_CTRL", 1)
+    address, count, npairs = buffers.lists[0]
+    await env.submit([image.run_pairs(address, count, npairs)])
+    start = env.cycle
+    timeout = env.step_timeout(npairs)
+    reads_in_flight = 0
+    while True:
+        status = await env.reg("STATUS")
+        runs = status >> model.STATUS_RUNS_SHIFT & 3
+        if runs:
+            reads_in_flight += 1
+            assert status & model.STATUS_BUSY, "STATUS 0x%x: BUSY clear with %d runs in flight after %d cycles" % (
+                status, runs, env.cycle - start)
+        if not status & model.STATUS_BUSY:
+            break
+        assert env.cycle - start < timeout, "run not done within %d cycles (STATUS 0x%x)" % (timeout, status)
+    assert runs == 0, "STATUS 0x%x: BUSY clear with a run in flight" % status
+    assert reads_in_flight >= 20, "only %d reads of STATUS with the run in flight" % reads_in_flight
+    counters = await env.read_counters()
+    assert counters["CNT_ISSUE"] == npairs, "BUSY clear at CNT_ISSUE %d of %d pairs" % (counters["CNT_ISSUE"], npairs)
+    assert counters["CNT_RUN"] <= counters["CNT_BUSY"], "CNT_RUN %d above CNT_BUSY %d" % (
+        counters["CNT_RUN"], counters["CNT_BUSY"])
+    await ClockCycles(env.dut.clk, 64)
+    assert await env.reg("CNT_RUN") == counters["CNT_RUN"], "CNT_RUN counts on with BUSY clear"
+    await env.submit([image.store_forces(buffers.store), image.fence(True)])
+    await env.wait_fence(20000)
+    assert len(env.check_stores()) == 1
+    await env.check_registers()
+
+
+@cocotb.test()
+async def last_run_busy(dut):
+    """STATUS.BUSY stays set through a RUN_PAIRS handed over last, whose forces are then stored bit-exact."""
+    env, box, nlist, table_set, buffers = await loaded(dut, 33)
+    await busy_through_last_run(env, buffers)
     await env.finish()

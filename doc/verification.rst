@@ -212,7 +212,8 @@ specification.
                                   off-diagonal box registers with every strobe pattern and their outputs
    ``desc_engine``                every decode check and cause, ordering, fence, abort, sweep, rings,
                                   list read errors of runs read ahead, an abort and an error that
-                                  drains at once in the cycle of a run request, job numbers,
+                                  drains at once in the cycle of a run request, ``STATUS.BUSY``
+                                  through a run handed over last, job numbers,
                                   off-diagonals sampled per run and held while the registers are
                                   rewritten, STORE_GROUPS decode, order, timing, write error and
                                   abort, 0x0C as the unknown opcode
@@ -559,7 +560,10 @@ table.
    ``top_regs``                  reset values and an access in the first cycle after reset, access rules,
                                  a fence bit cleared in the cycle the FENCE sets it, counters cleared in
                                  every cycle of a busy stretch
-   ``top_ring``                  ring wrap, doorbells while busy, high ring address, odd size, fence counts
+   ``top_ring``                  ring wrap, doorbells while busy, high ring address, odd size, fence counts,
+                                 ``STATUS`` read until ``BUSY`` clears after a RUN_PAIRS handed over last
+                                 (``BUSY`` set in every read with a run in flight, every pair issued when
+                                 it clears, ``CNT_RUN`` not above ``CNT_BUSY``), then its forces stored
    ``top_store``                 loads then STORE_FORCES clear=1 and FENCE irq=1, irq masking
    ``top_step``                  full step on a water box: bit-exact, zero sum, float64 accuracy, utilization
    ``top_step_large``            the step on the large build
@@ -594,7 +598,8 @@ table.
                                  after the simulation starts because the packer's unknown words past a list
                                  showed only while its beat buffer was unwritten
    ``top_macros``                RAMs tiled onto the macro models: loads, an abort in the middle of a list,
-                                 then a step in two back-to-back runs, with backpressure on every channel
+                                 then a step in two back-to-back runs, with backpressure on every channel,
+                                 and the ``top_ring`` case of a RUN_PAIRS handed over last
    ``top_halo``                  exports of one atom, of an odd count from an odd first, of the last atom and
                                  of ranges at the limit, with and without clear, each followed by a store,
                                  adjacent and back-to-back exports, RANGE one past the limit and for both
@@ -1461,6 +1466,14 @@ that takes the lanes past a copy's count as zero, from the lines changed since
 release 1.5 with ``--control 3 --datapath 0`` and the default seed, and run
 alone with ``make mutants-test-<row>``. M61 and M62 are killed by
 ``list_builder_pack`` test_list_sizes, and M60 is waived.
+Row M63 was not drawn: it is a fault that passed every test of the
+integration run at the time, and was added with the tests that catch it. It
+clears ``STATUS.BUSY`` while a run is in flight once the ring is empty. The
+``desc_engine`` case test_run_busy and the ``top_ring`` and ``top_macros``
+cases last_run_busy each fail on it, each also with the engine checker's
+``a_busy_runs`` (``STATUS.BUSY`` set in every cycle with a run in flight)
+taken out of the copy, and that property stops 36 of the 50 ``desc_engine``
+cases on it.
 
 A run that a checker assertion stops leaves no results file. Such a run counts
 as a kill when its log shows a test case running and failing, and as no build
@@ -1474,7 +1487,7 @@ filter that ``make test-one TESTCASE=`` sets, and runs the whole module as
 before only if that case passes. A row without a case, such as a newly drawn
 one, runs its whole module. The verdict rule is unchanged.
 
-The table holds 59 rows, 32 in control and 27 in datapath units. The
+The table holds 60 rows, 33 in control and 27 in datapath units. The
 following table lists them.
 
 .. csv-table:: Mutant table (deliberate test bugs)
@@ -1482,7 +1495,7 @@ following table lists them.
    :delim: tab
    :header-rows: 1
 
-The run kills 48 rows with failed test cases. Rows M07, M24, M28, M30, M36,
+The run kills 49 rows with failed test cases. Rows M07, M24, M28, M30, M36,
 M40, M48, M52, M53 and M57 survive their tests and are proved equivalent with
 eqy, by the jobs in ``dv/mutants/equiv``, because the team's equivalence
 checker compares a netlist with its RTL and refused two RTL copies. M60 is

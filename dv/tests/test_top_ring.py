@@ -108,19 +108,18 @@ async def busy_through_last_run(env, buffers):
     address, count, npairs = buffers.lists[0]
     await env.submit([image.run_pairs(address, count, npairs)])
     start = env.cycle
-    timeout = env.step_timeout(npairs)
     reads_in_flight = 0
-    while True:
-        status = await env.reg("STATUS")
+
+    def run_over(status):
+        nonlocal reads_in_flight
         runs = status >> model.STATUS_RUNS_SHIFT & 3
         if runs:
             reads_in_flight += 1
             assert status & model.STATUS_BUSY, "STATUS 0x%x: BUSY clear with %d runs in flight after %d cycles" % (
                 status, runs, env.cycle - start)
-        if not status & model.STATUS_BUSY:
-            break
-        assert env.cycle - start < timeout, "run not done within %d cycles (STATUS 0x%x)" % (timeout, status)
-    assert runs == 0, "STATUS 0x%x: BUSY clear with a run in flight" % status
+        return not status & model.STATUS_BUSY
+
+    await env.wait_status(run_over, env.step_timeout(npairs), "last run")
     assert reads_in_flight >= 20, "only %d reads of STATUS with the run in flight" % reads_in_flight
     counters = await env.read_counters()
     assert counters["CNT_ISSUE"] == npairs, "BUSY clear at CNT_ISSUE %d of %d pairs" % (counters["CNT_ISSUE"], npairs)
